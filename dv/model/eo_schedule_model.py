@@ -1,0 +1,686 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# eo_schedule_model.py : schedule engine and slot spreader reference model
+# ----------------------------------------------------------------------------
+
+import argparse
+import os
+import sys
+from dataclasses import dataclass
+
+import numpy as np
+
+# ============================================================================
+# Sizes
+# ============================================================================
+
+PORTS = 32
+FRAME_SLOTS = 1024
+CONTROL_PERIOD = 64
+CAPACITY = FRAME_SLOTS - FRAME_SLOTS // CONTROL_PERIOD
+DEMAND_MAX = (1 << 10) - 1
+GOLDEN_MULTIPLIER = 2654435769
+
+STATUS_OK = "ok"
+STATUS_DEMAND_ERROR = "demand_error"
+STATUS_INTERNAL_ERROR = "internal_error"
+
+# Error index: bit 5 set names a column, clear names a row
+ERROR_COLUMN_FLAG = 32
+
+
+def permutation_bound(ports=PORTS):
+    return ports * ports - ports + 1
+
+
+# ============================================================================
+# Results
+# ============================================================================
+
+
+@dataclass(frozen=True)
+class DemandError:
+    axis: str
+    index: int
+    total: int
+
+    @property
+    def code(self):
+        return self.index + (ERROR_COLUMN_FLAG if self.axis == "column" else 0)
+
+
+class InternalError(Exception):
+    def __init__(self, row, perm_count):
+        super().__init__(f"no augmenting path from row {row} "
+                         f"in permutation {perm_count}")
+        self.row = row
+        self.perm_count = perm_count
+
+
+@dataclass
+class Calendar:
+    select: np.ndarray
+    reserved: np.ndarray
+
+    def row_bytes(self):
+        return (self.reserved.astype(np.uint8) << 7) | self.select.astype(np.uint8)
+
+
+# ============================================================================
+# Demand check
+# ============================================================================
+
+
+def check(demand, capacity=CAPACITY):
+    demand = np.asarray(demand, dtype=np.int64)
+    row_sums = demand.sum(axis=1)
+    column_sums = demand.sum(axis=0)
+    for axis, sums in (("row", row_sums), ("column", column_sums)):
+        over = np.flatnonzero(sums > capacity)
+        if over.size:
+            index = int(over[0])
+            return DemandError(axis, index, int(sums[index]))
+    return None
+
+
+# ============================================================================
+# Stuffing
+# ============================================================================
+
+
+def stuff(demand, capacity=CAPACITY):
+    demand = np.asarray(demand, dtype=np.int64)
+    ports = demand.shape[0]
+    row_deficit = (capacity - demand.sum(axis=1)).tolist()
+    column_deficit = (capacity - demand.sum(axis=0)).tolist()
+    if min(row_deficit) < 0 or min(column_deficit) < 0:
+        raise ValueError("demand fails the check, cannot stuff")
+    stuffed = demand.copy()
+    for i in range(ports):
+        for j in range(ports):
+            fill = min(row_deficit[i], column_deficit[j])
+            if fill:
+                stuffed[i, j] += fill
+                row_deficit[i] -= fill
+                column_deficit[j] -= fill
+    return stuffed
+
+
+# ============================================================================
+# Decomposition
+# ============================================================================
+
+
+def _bits(mask):
+    while mask:
+        low = mask & -mask
+        yield low.bit_length() - 1
+        mask ^= low
+
+
+def _pick_parent(candidates, match_row, residual):
+    # Least D' left on the candidate's matched pair, ties to the lower row
+    best_row = -1
+    best_left = None
+    for row in candidates:
+        left = residual[row][match_row[row]]
+        if best_left is None or left < best_left:
+            best_row = row
+            best_left = left
+    return best_row
+
+
+class _Matcher:
+    def __init__(self, stuffed):
+        self.ports = len(stuffed)
+        self.residual = [list(map(int, row)) for row in stuffed]
+        self.support = [0] * self.ports
+        for i, row in enumerate(self.residual):
+            for j, value in enumerate(row):
+                if value:
+                    self.support[i] |= 1 << j
+        self.match_row = [-1] * self.ports
+        self.match_column = [-1] * self.ports
+        self.free_columns = (1 << self.ports) - 1
+
+    def augment(self, free_row, perm_count):
+        frontiers = [[free_row]]
+        visited = 0
+        while True:
+            reached = 0
+            for row in frontiers[-1]:
+                reached |= self.support[row]
+            new_columns = reached & ~visited
+            if not new_columns:
+                raise InternalError(free_row, perm_count)
+            visited |= new_columns
+            free_new = new_columns & self.free_columns
+            if free_new:
+                end_column = (free_new & -free_new).bit_length() - 1
+                break
+            frontiers.append([self.match_column[j] for j in _bits(new_columns)])
+
+        # Walk back with the matching as it stood when the search ended
+        path = []
+        column = end_column
+        for level in range(len(frontiers) - 1, 0, -1):
+            candidates = [row for row in frontiers[level]
+                          if self.support[row] >> column & 1]
+            parent = _pick_parent(sorted(candidates), self.match_row,
+                                  self.residual)
+            path.append((parent, column))
+            column = self.match_row[parent]
+        path.append((free_row, column))
+
+        for row, column in path:
+            self.match_row[row] = column
+            self.match_column[column] = row
+        self.free_columns &= ~(1 << end_column)
+
+
+def decompose(stuffed, demand, capacity=CAPACITY):
+    """Return the permutation stream as (perm, weight, reserved counts).
+
+    perm[j] is the input matched to output j and counts[j] the slots that
+    output j reserves among the weight rows of the permutation.
+    """
+    matcher = _Matcher(np.asarray(stuffed, dtype=np.int64))
+    ports = matcher.ports
+    residual = matcher.residual
+    real_left = [list(map(int, row)) for row in np.asarray(demand)]
+    bound = permutation_bound(ports)
+    stream = []
+    remaining = capacity
+    while remaining > 0:
+        if len(stream) >= bound:
+            raise InternalError(-1, len(stream))
+        for row in range(ports):
+            if matcher.match_row[row] < 0:
+                matcher.augment(row, len(stream))
+
+        perm = list(matcher.match_column)
+        weight = min(residual[perm[j]][j] for j in range(ports))
+        counts = [min(weight, real_left[perm[j]][j]) for j in range(ports)]
+
+        for j in range(ports):
+            i = perm[j]
+            residual[i][j] -= weight
+            real_left[i][j] -= counts[j]
+            if residual[i][j] == 0:
+                matcher.support[i] &= ~(1 << j)
+                matcher.match_row[i] = -1
+                matcher.match_column[j] = -1
+                matcher.free_columns |= 1 << j
+        stream.append((perm, weight, counts))
+        remaining -= weight
+    return stream
+
+
+# ============================================================================
+# Spread table and spreader
+# ============================================================================
+
+
+def data_slots(frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
+    slots = np.arange(frame_slots)
+    return slots[slots % control_period != 0]
+
+
+def spread_table(frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
+    slots = data_slots(frame_slots, control_period)
+    index = np.arange(slots.size, dtype=np.uint64)
+    hashed = (index * np.uint64(GOLDEN_MULTIPLIER)) & np.uint64(0xFFFFFFFF)
+    rank = np.empty(slots.size, dtype=np.int64)
+    rank[np.argsort(hashed, kind="stable")] = np.arange(slots.size)
+    return slots[rank]
+
+
+_SPREAD = spread_table()
+
+
+def spread(stream, frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
+    table = (_SPREAD if (frame_slots, control_period) ==
+             (FRAME_SLOTS, CONTROL_PERIOD)
+             else spread_table(frame_slots, control_period))
+    ports = len(stream[0][0])
+    perms = np.array([perm for perm, _, _ in stream], dtype=np.int64)
+    weights = np.array([weight for _, weight, _ in stream], dtype=np.int64)
+    counts = np.array([c for _, _, c in stream], dtype=np.int64)
+    if weights.sum() != table.size:
+        raise ValueError(f"weights sum to {weights.sum()}, not {table.size}")
+
+    owner = np.repeat(np.arange(len(stream)), weights)
+    start = np.cumsum(weights) - weights
+    offset = np.arange(table.size) - start[owner]
+
+    select = np.zeros((frame_slots, ports), dtype=np.uint8)
+    reserved = np.zeros((frame_slots, ports), dtype=bool)
+    select[table] = perms[owner]
+    reserved[table] = offset[:, None] < counts[owner]
+    return Calendar(select, reserved)
+
+
+# ============================================================================
+# Whole run
+# ============================================================================
+
+
+@dataclass
+class Result:
+    demand: np.ndarray
+    status: str
+    error_index: int = 0
+    stuffed: np.ndarray = None
+    stream: list = None
+    calendar: Calendar = None
+
+    @property
+    def perm_count(self):
+        return len(self.stream) if self.stream else 0
+
+
+def run(demand):
+    demand = np.asarray(demand, dtype=np.int64)
+    error = check(demand)
+    if error:
+        return Result(demand, STATUS_DEMAND_ERROR, error.code)
+    stuffed = stuff(demand)
+    try:
+        stream = decompose(stuffed, demand)
+    except InternalError as fault:
+        return Result(demand, STATUS_INTERNAL_ERROR, max(fault.row, 0), stuffed)
+    return Result(demand, STATUS_OK, 0, stuffed, stream, spread(stream))
+
+
+# ============================================================================
+# Demand sources
+# ============================================================================
+
+
+def random_full_demand(seed, ports=PORTS, capacity=CAPACITY):
+    """Random full demand: every pair at least 1, every line at most capacity."""
+    rng = np.random.default_rng(seed)
+    share = capacity - ports
+    weights = rng.integers(1, 1024, size=(ports, ports), dtype=np.int64)
+    rows = weights * share // weights.sum(axis=1, keepdims=True)
+    columns = np.maximum(rows.sum(axis=0), share)
+    return 1 + rows * share // columns
+
+
+def _sparse(seed, count, ports=PORTS, high=20):
+    rng = np.random.default_rng(seed)
+    demand = np.zeros((ports, ports), dtype=np.int64)
+    flat = rng.choice(ports * ports, size=count, replace=False)
+    demand.flat[flat] = rng.integers(1, high, size=count)
+    return demand
+
+
+def directed_case(name):
+    ports = PORTS
+    if name == "zero":
+        return np.zeros((ports, ports), dtype=np.int64)
+    if name == "single_perm":
+        demand = np.zeros((ports, ports), dtype=np.int64)
+        demand[np.arange(ports), (np.arange(ports) * 7 + 3) % ports] = CAPACITY
+        return demand
+    if name == "full_port":
+        demand = _sparse(11, 60)
+        demand[5, :] = 0
+        demand[:, 9] = 0
+        demand[5, 9] = CAPACITY
+        return demand
+    if name == "row_over":
+        demand = _sparse(12, 80)
+        demand[17, :] = 31
+        demand[17, 4] = 1009 - 31 * 31
+        return demand
+    if name == "column_over":
+        demand = _sparse(13, 80)
+        demand[:, 22] = 31
+        demand[6, 22] = 1009 - 31 * 31
+        return demand
+    raise KeyError(name)
+
+
+DIRECTED_CASES = ("zero", "single_perm", "full_port", "row_over",
+                  "column_over")
+
+
+# ============================================================================
+# Files
+# ============================================================================
+
+
+def read_demand(path, ports=PORTS):
+    with open(path) as handle:
+        lines = [line.strip() for line in handle if line.strip()]
+    if len(lines) != ports * ports:
+        raise ValueError(f"{path}: {len(lines)} lines, expected {ports * ports}")
+    values = [int(line, 16) for line in lines]
+    if any(len(line) != 3 for line in lines) or max(values) > DEMAND_MAX:
+        raise ValueError(f"{path}: entries must be 3 hex digits up to 3FF")
+    return np.array(values, dtype=np.int64).reshape(ports, ports)
+
+
+def write_demand(path, demand):
+    with open(path, "w") as handle:
+        handle.writelines(f"{int(v):03X}\n" for v in np.ravel(demand))
+
+
+def write_calendar(path, calendar):
+    codes = calendar.row_bytes()[:, ::-1]
+    with open(path, "w") as handle:
+        for row in codes:
+            handle.write(row.tobytes().hex().upper() + "\n")
+
+
+def write_stream(path, stream):
+    with open(path, "w") as handle:
+        for perm, weight, counts in stream:
+            fields = [f"{weight:03X}"]
+            fields += [f"{perm[j]:02X}" for j in reversed(range(len(perm)))]
+            fields += [f"{counts[j]:03X}" for j in reversed(range(len(perm)))]
+            handle.write(" ".join(fields) + "\n")
+
+
+def write_summary(path, result):
+    with open(path, "w") as handle:
+        handle.write(f"perm_count {result.perm_count}\n")
+        handle.write(f"status {result.status}\n")
+        handle.write(f"error_index {result.error_index}\n")
+
+
+def write_case(prefix, result):
+    directory = os.path.dirname(prefix)
+    if directory:
+        os.makedirs(directory, exist_ok=True)
+    calendar_path = prefix + ".cal.hex"
+    write_demand(prefix + ".demand.hex", result.demand)
+    write_stream(prefix + ".perm.hex", result.stream or [])
+    write_summary(prefix + ".sum.txt", result)
+    # The shadow is left untouched on an error, so no calendar is expected
+    if result.calendar is not None:
+        write_calendar(calendar_path, result.calendar)
+    elif os.path.exists(calendar_path):
+        os.remove(calendar_path)
+
+
+# ============================================================================
+# Self-test
+# ============================================================================
+# Every invariant check returns a list of faults. The self-test runs each one
+# on a good result and on a deliberately broken copy, so a check that cannot
+# fail is itself reported.
+
+
+def fault_line_sums(stuffed, capacity=CAPACITY):
+    faults = []
+    for axis, sums in (("row", stuffed.sum(axis=1)), ("column", stuffed.sum(axis=0))):
+        for index in np.flatnonzero(sums != capacity):
+            faults.append(f"{axis} {index} of D sums to {sums[index]}")
+    return faults
+
+
+def fault_stuff_covers(stuffed, demand):
+    return [f"D < R at {tuple(map(int, p))}"
+            for p in np.argwhere(stuffed < demand)]
+
+
+def fault_permutations(stream, stuffed):
+    faults = []
+    ports = stuffed.shape[0]
+    for k, (perm, weight, counts) in enumerate(stream):
+        if sorted(perm) != list(range(ports)):
+            faults.append(f"permutation {k} is not a permutation")
+            continue
+        if weight <= 0:
+            faults.append(f"permutation {k} has weight {weight}")
+        for j, i in enumerate(perm):
+            if stuffed[i, j] == 0:
+                faults.append(f"permutation {k} uses ({i}, {j}) outside the support")
+            if not 0 <= counts[j] <= weight:
+                faults.append(f"permutation {k} output {j} count {counts[j]}")
+    return faults
+
+
+def fault_sum_back(stream, stuffed, demand):
+    ports = stuffed.shape[0]
+    total = np.zeros_like(stuffed)
+    real = np.zeros_like(demand)
+    for perm, weight, counts in stream:
+        total[perm, np.arange(ports)] += weight
+        real[perm, np.arange(ports)] += counts
+    faults = [f"weights give {total[tuple(p)]} at {tuple(map(int, p))}"
+              for p in np.argwhere(total != stuffed)]
+    faults += [f"counts give {real[tuple(p)]} at {tuple(map(int, p))}"
+               for p in np.argwhere(real != demand)]
+    return faults
+
+
+def fault_calendar(calendar, demand, control_period=CONTROL_PERIOD):
+    faults = []
+    frame_slots, ports = calendar.select.shape
+    control = np.arange(frame_slots) % control_period == 0
+    if calendar.select[control].any() or calendar.reserved[control].any():
+        faults.append("a control row is written")
+    for slot in np.flatnonzero(~control):
+        if sorted(calendar.select[slot].tolist()) != list(range(ports)):
+            faults.append(f"row {slot} selects are not a permutation")
+    got = np.zeros_like(demand)
+    rows, outputs = np.nonzero(calendar.reserved)
+    np.add.at(got, (calendar.select[rows, outputs].astype(np.int64), outputs), 1)
+    faults += [f"calendar reserves {got[tuple(p)]} for {tuple(map(int, p))}"
+               for p in np.argwhere(got != demand)]
+    return faults
+
+
+def fault_table(table, frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
+    expect = data_slots(frame_slots, control_period)
+    faults = []
+    if not np.array_equal(np.sort(table), expect):
+        faults.append("SPREAD is not a bijection onto the data slots")
+    if table.size and table[0] != expect[0]:
+        faults.append("SPREAD[0] is not the first data slot")
+    return faults
+
+
+def _expect(name, condition, log):
+    log.append((name, bool(condition)))
+
+
+def selftest():
+    log = []
+
+    # Spread table
+    table = spread_table()
+    _expect("table: bijection onto data slots", not fault_table(table), log)
+    broken = table.copy()
+    broken[[5, 6]] = broken[[6, 5]]
+    broken[0] = broken[1]
+    _expect("table: check fails on a broken table", fault_table(broken), log)
+    small = spread_table(16, 8)
+    _expect("table: proof size bijection", not fault_table(small, 16, 8), log)
+
+    # Demand check
+    row_over = directed_case("row_over")
+    error = check(row_over)
+    _expect("check: row 17 over 1,008 is reported as index 17",
+            error and error.axis == "row" and error.index == 17 and error.code == 17,
+            log)
+    column_over = directed_case("column_over")
+    error = check(column_over)
+    _expect("check: column 22 over 1,008 is reported as index 54",
+            error and error.axis == "column" and error.code == 54, log)
+    both = row_over.copy()
+    both[:, 22] = 31
+    both[6, 22] = 1009 - 31 * 31
+    error = check(both)
+    _expect("check: rows are checked before columns",
+            error and error.axis == "row" and error.index == 17, log)
+    _expect("check: a legal demand passes", check(random_full_demand(3)) is None, log)
+    _expect("check: run stops on the demand error",
+            run(row_over).status == STATUS_DEMAND_ERROR and run(row_over).stream is None,
+            log)
+
+    # Whole runs
+    cases = {name: directed_case(name) for name in ("zero", "single_perm", "full_port")}
+    cases["random_full"] = random_full_demand(1)
+    cases["sparse"] = _sparse(21, 200)
+    for name, demand in cases.items():
+        result = run(demand)
+        _expect(f"{name}: status ok", result.status == STATUS_OK, log)
+        _expect(f"{name}: D lines sum to 1,008", not fault_line_sums(result.stuffed), log)
+        _expect(f"{name}: D covers R", not fault_stuff_covers(result.stuffed, demand), log)
+        _expect(f"{name}: permutations within the support",
+                not fault_permutations(result.stream, result.stuffed), log)
+        _expect(f"{name}: weights and counts sum back",
+                not fault_sum_back(result.stream, result.stuffed, demand), log)
+        _expect(f"{name}: at most 993 permutations",
+                result.perm_count <= permutation_bound(), log)
+        _expect(f"{name}: calendar reserves exactly R",
+                not fault_calendar(result.calendar, demand), log)
+
+    # Single permutation of weight 1,008
+    demand = cases["single_perm"]
+    result = run(demand)
+    perm, weight, counts = result.stream[0]
+    _expect("single_perm: one permutation of weight 1,008 with every output full",
+            result.perm_count == 1 and weight == CAPACITY and min(counts) == CAPACITY,
+            log)
+
+    # Port reserved to all 1,008 slots beside sparse ones
+    demand = cases["full_port"]
+    result = run(demand)
+    data = np.arange(FRAME_SLOTS) % CONTROL_PERIOD != 0
+    _expect("full_port: output 9 takes input 5 in every data slot",
+            (result.calendar.select[data, 9] == 5).all()
+            and result.calendar.reserved[data, 9].all(), log)
+
+    # Stuffing order on a hand case
+    demand = np.zeros((3, 3), dtype=np.int64)
+    demand[0, 0] = 4
+    demand[1, 2] = 5
+    stuffed = stuff(demand, capacity=10)
+    expect = np.array([[10, 0, 0], [0, 5, 5], [0, 5, 5]])
+    _expect("stuff: north-west order on a 3 x 3 case",
+            np.array_equal(stuffed, expect), log)
+
+    # Decomposition tie-break on a hand case
+    _expect("decompose: least D' parent on a hand case", _tie_break_case(), log)
+
+    # Every check fails on a broken result
+    result = run(random_full_demand(2))
+    demand = result.demand
+    bad_stuffed = result.stuffed.copy()
+    bad_stuffed[0, 0] += 1
+    _expect("broken: line sum check fails", fault_line_sums(bad_stuffed), log)
+    bad_stuffed = result.stuffed.copy()
+    bad_stuffed[3, 4] = demand[3, 4] - 1
+    _expect("broken: cover check fails", fault_stuff_covers(bad_stuffed, demand), log)
+    bad_stream = [(list(p), w, list(c)) for p, w, c in result.stream]
+    bad_stream[7][0][1] = bad_stream[7][0][0]
+    _expect("broken: permutation check fails",
+            fault_permutations(bad_stream, result.stuffed), log)
+    off_support = result.stuffed.copy()
+    perm0 = result.stream[0][0]
+    off_support[perm0[0], 0] = 0
+    _expect("broken: support check fails",
+            fault_permutations(result.stream, off_support), log)
+    bad_stream = [(list(p), w, list(c)) for p, w, c in result.stream]
+    bad_stream[3] = (bad_stream[3][0], bad_stream[3][1] + 1, bad_stream[3][2])
+    _expect("broken: weight sum-back check fails",
+            fault_sum_back(bad_stream, result.stuffed, demand), log)
+    bad_stream = [(list(p), w, list(c)) for p, w, c in result.stream]
+    bad_stream[3][2][5] ^= 1
+    _expect("broken: count sum-back check fails",
+            fault_sum_back(bad_stream, result.stuffed, demand), log)
+    bad_calendar = Calendar(result.calendar.select.copy(), result.calendar.reserved.copy())
+    bad_calendar.reserved[1, 0] = not bad_calendar.reserved[1, 0]
+    _expect("broken: calendar count check fails", fault_calendar(bad_calendar, demand), log)
+    bad_calendar = Calendar(result.calendar.select.copy(), result.calendar.reserved.copy())
+    bad_calendar.select[64, 3] = 1
+    _expect("broken: control row check fails", fault_calendar(bad_calendar, demand), log)
+    _expect("broken: internal error on an unstuffed matrix", _internal_error_case(), log)
+
+    failed = [name for name, passed in log if not passed]
+    for name, passed in log:
+        print(f"{'PASS' if passed else 'FAIL'}  {name}")
+    print(f"selftest: {len(log) - len(failed)} passed, {len(failed)} failed")
+    return 0 if not failed else 1
+
+
+def _augment_case(stuffed, matching, free_row):
+    matcher = _Matcher(np.array(stuffed))
+    for row, column in matching:
+        matcher.match_row[row] = column
+        matcher.match_column[column] = row
+        matcher.free_columns &= ~(1 << column)
+    matcher.augment(free_row, 0)
+    return matcher.match_row
+
+
+def _tie_break_case():
+    # Rows 0 and 1 both reach the free column 3 on the second level, so the
+    # parent is the one whose matched pair has less D' left.
+    matching = ((0, 0), (1, 1), (2, 2))
+    least = _augment_case([[5, 0, 0, 5],
+                           [0, 2, 0, 8],
+                           [0, 0, 10, 0],
+                           [5, 5, 0, 0]], matching, 3)
+    tie = _augment_case([[3, 0, 0, 7],
+                         [0, 3, 0, 7],
+                         [0, 0, 10, 0],
+                         [5, 5, 0, 0]], matching, 3)
+    lowest_free = _augment_case([[5, 0, 0, 5],
+                                 [0, 2, 0, 8],
+                                 [0, 0, 10, 0],
+                                 [0, 5, 0, 5]], ((0, 0), (2, 2)), 3)
+    return (least == [0, 3, 2, 1] and tie == [3, 1, 2, 0]
+            and lowest_free == [0, -1, 2, 1])
+
+
+def _internal_error_case():
+    stuffed = np.array([[5, 5, 0], [5, 5, 0], [5, 5, 0]])
+    try:
+        decompose(stuffed, np.zeros_like(stuffed), capacity=10)
+    except InternalError:
+        return True
+    return False
+
+
+# ============================================================================
+# Command line
+# ============================================================================
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(
+        description="Schedule engine reference model: writes the demand, "
+                    "calendar, permutation stream and summary files.")
+    source = parser.add_mutually_exclusive_group(required=True)
+    source.add_argument("--seed", type=int, help="random full demand of this seed")
+    source.add_argument("--demand", help="demand file (*.demand.hex)")
+    source.add_argument("--case", choices=DIRECTED_CASES, help="directed demand")
+    source.add_argument("--selftest", action="store_true", help="check invariants")
+    parser.add_argument("--out", help="output prefix, e.g. build/seed7")
+    args = parser.parse_args(argv)
+
+    if args.selftest:
+        return selftest()
+    if not args.out:
+        parser.error("--out is required")
+    if args.seed is not None:
+        demand = random_full_demand(args.seed)
+    elif args.case:
+        demand = directed_case(args.case)
+    else:
+        demand = read_demand(args.demand)
+    result = run(demand)
+    write_case(args.out, result)
+    print(f"{args.out}: status {result.status}, perm_count {result.perm_count}, "
+          f"error_index {result.error_index}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

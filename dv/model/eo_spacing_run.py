@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# eo_spacing_run.py : slot spacing and permutation count over random demands
+# ----------------------------------------------------------------------------
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import eo_schedule_model as model  # noqa: E402
+
+SPACING_TARGET = 95.0
+PERM_COUNT_TARGET = 994
+
+
+def largest_gaps(calendar, ports=model.PORTS, frame_slots=model.FRAME_SLOTS):
+    """Largest cyclic gap, in frame slots, of every reserved (input, output)."""
+    slots, outputs = np.nonzero(calendar.reserved)
+    inputs = calendar.select[slots, outputs].astype(np.int64)
+    pair = inputs * ports + outputs
+    order = np.lexsort((slots, pair))
+    pair = pair[order]
+    slots = slots[order]
+
+    first = np.ones(pair.size, dtype=bool)
+    first[1:] = pair[1:] != pair[:-1]
+    last = np.roll(first, -1)
+
+    # Gap to the previous slot of the same pair, and wrap into the next frame
+    gap = np.empty(pair.size, dtype=np.int64)
+    gap[1:] = slots[1:] - slots[:-1]
+    gap[first] = slots[first] + frame_slots - slots[last]
+
+    largest = np.zeros(ports * ports, dtype=np.int64)
+    np.maximum.at(largest, pair, gap)
+    return largest.reshape(ports, ports)
+
+
+def measure(seed):
+    demand = model.random_full_demand(seed)
+    result = model.run(demand)
+    if result.status != model.STATUS_OK:
+        raise RuntimeError(f"seed {seed}: {result.status}")
+    largest = largest_gaps(result.calendar)
+    # Miss when gap > 2 x 1,008 / k, compared in integers
+    miss = largest * demand > 2 * model.CAPACITY
+    return demand, largest, miss, result.perm_count
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(
+        description="Target 3 (slot spacing) and target 2 (permutation count) "
+                    "over random full demand matrices.")
+    parser.add_argument("--first-seed", type=int, default=1)
+    parser.add_argument("--last-seed", type=int, default=200)
+    args = parser.parse_args(argv)
+
+    ports = model.PORTS
+    seeds = range(args.first_seed, args.last_seed + 1)
+    misses = []
+    misses_per_input = np.zeros(ports, dtype=np.int64)
+    perm_counts = []
+    connections = 0
+    for seed in seeds:
+        demand, largest, miss, perm_count = measure(seed)
+        connections += int(np.count_nonzero(demand))
+        misses_per_input += miss.sum(axis=1)
+        perm_counts.append((seed, perm_count, int(miss.sum())))
+        for i, j in np.argwhere(miss):
+            k = int(demand[i, j])
+            misses.append((seed, int(i), int(j), k, int(largest[i, j]),
+                           2 * model.CAPACITY / k))
+
+    print("Misses (gap above 2 x 1,008 / k)")
+    print(f"{'seed':>6} {'input':>6} {'output':>6} {'k':>4} {'gap':>5} {'limit':>8}")
+    for seed, i, j, k, gap, limit in misses:
+        print(f"{seed:>6} {i:>6} {j:>6} {k:>4} {gap:>5} {limit:>8.2f}")
+    if not misses:
+        print("  none")
+
+    print("\nMisses per input")
+    for start in range(0, ports, 8):
+        print("  " + "  ".join(f"{i:>2}: {misses_per_input[i]:>4}"
+                               for i in range(start, start + 8)))
+
+    print("\nPermutations per matrix")
+    print(f"{'seed':>6} {'perms':>6} {'misses':>7}")
+    for seed, perm_count, miss_count in perm_counts:
+        print(f"{seed:>6} {perm_count:>6} {miss_count:>7}")
+    counts = [count for _, count, _ in perm_counts]
+    print(f"perm_count min {min(counts)} mean {np.mean(counts):.1f} "
+          f"max {max(counts)} (target at most {PERM_COUNT_TARGET})")
+
+    clean = connections - len(misses)
+    percent = 100.0 * clean / connections
+    print(f"\nslot spacing: {clean} of {connections} connections over "
+          f"{len(seeds)} matrices have no miss: {percent:.3f} % "
+          f"(target at least {SPACING_TARGET:.0f} %)")
+
+    passed = percent >= SPACING_TARGET and max(counts) <= PERM_COUNT_TARGET
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,76 @@
+// ----------------------------------------------------------------------------
+// eo_ram_sp.sv : single-port RAM wrapper
+// ----------------------------------------------------------------------------
+// One access per cycle, read data one cycle after the address. Synthesis with
+// EO_ASAP7_MACROS maps arrays over 4,096 bits onto fakeram7_256x256 tiles.
+// Contents are never reset.
+
+module eo_ram_sp #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 192,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              enable,
+    input  logic              write,
+    input  logic [ADDR_W-1:0] address,
+    input  logic [ WIDTH-1:0] write_data,
+    output logic [ WIDTH-1:0] read_data
+);
+
+`ifdef EO_ASAP7_MACROS
+  if (DEPTH * WIDTH > 4096) begin : g_macro
+    localparam int TILE_DEPTH = 256;
+    localparam int TILE_WIDTH = 256;
+    localparam int ROW_TILES = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COL_TILES = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROW_SEL_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+
+    logic [COL_TILES*TILE_WIDTH-1:0] padded_write;
+    logic [ROW_TILES-1:0][COL_TILES*TILE_WIDTH-1:0] tile_read;
+    logic [ROW_SEL_W-1:0] row_select_q;
+
+    assign padded_write = (COL_TILES * TILE_WIDTH)'(write_data);
+
+    for (genvar row_tile = 0; row_tile < ROW_TILES; row_tile++) begin : g_row
+      logic tile_enable;
+      if (ROW_TILES > 1) begin : g_decode
+        assign tile_enable = enable && (address[ADDR_W-1:8] == row_tile);
+      end else begin : g_single
+        assign tile_enable = enable;
+      end
+      for (genvar col_tile = 0; col_tile < COL_TILES; col_tile++) begin : g_col
+        fakeram7_256x256 u_macro (
+            .clk    (clk),
+            .ce_in  (tile_enable),
+            .we_in  (write),
+            .addr_in(address[7:0]),
+            .wd_in  (padded_write[col_tile*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (tile_read[row_tile][col_tile*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (enable) row_select_q <= (ROW_TILES > 1) ? ROW_SEL_W'(address >> 8) : '0;
+    end
+
+    assign read_data = WIDTH'(tile_read[row_select_q]);
+  end else begin : g_flops
+`endif
+
+  // Behavioural array
+  logic [WIDTH-1:0] memory[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      if (write) memory[address] <= write_data;
+      else read_data <= memory[address];
+    end
+  end
+
+`ifdef EO_ASAP7_MACROS
+  end
+`endif
+
+endmodule

@@ -1,0 +1,20 @@
+// ----------------------------------------------------------------------------
+// eo_ring_if.sv : grant ring read and refunds
+// ----------------------------------------------------------------------------
+// read pulses in cycle T(t) + 34 with index t mod 64. The entry is returned in
+// the next cycle and cleared. refund pulses one credit back per output.
+
+interface eo_ring_if #(
+    parameter int PORTS = eo_pkg::NUM_PORTS
+);
+  import eo_pkg::*;
+
+  logic                         read;
+  logic [RING_W-1:0]            index;
+  logic [PORTS-1:0]             grant_valid;
+  logic [PORTS-1:0][PORT_W-1:0] grant_select;
+  logic [PORTS-1:0]             refund;
+
+  modport xbar(output read, output index, input grant_valid, input grant_select, output refund);
+  modport sched(input read, input index, output grant_valid, output grant_select, input refund);
+endinterface
