@@ -236,8 +236,9 @@ the following hold, and dropped and counted as a drop otherwise:
 * its entry does not already hold a valid tag with the same stamp.
 
 A cell whose eight beats do not come in consecutive cycles is dropped when the
-gap is seen, its tag is cleared, and it is counted as a drop. The beats after
-the gap continue to be counted for delineation.
+gap is seen and its tag is cleared. The beats after the gap continue to be
+counted for delineation. A cell is counted as a drop at most once, and a gap
+is counted only in a cell that had been written to its entry.
 
 6 Calendar and Switchover
 =========================
@@ -342,7 +343,7 @@ The transmit port rebuilds the header of every cell it sends:
   this port as an input, or otherwise GR with a refresh of the cumulative
   grant count for output d mod PORTS, where d is the departure slot,
 * CV with the cumulative count of best-effort cells sent on this port,
-  modulo 2^16,
+  including this cell, modulo 2^16,
 * the CRC.
 
 Beats 1 to BEATS - 1 and the payload bytes of beat 0 are copied unchanged from

@@ -118,22 +118,14 @@ def _bits(mask):
         mask ^= low
 
 
-def _pick_parent(candidates, match_row, residual):
-    # Least D' left on the candidate's matched pair, ties to the lower row
-    best_row = -1
-    best_left = None
-    for row in candidates:
-        left = residual[row][match_row[row]]
-        if best_left is None or left < best_left:
-            best_row = row
-            best_left = left
-    return best_row
-
-
 class _Matcher:
-    def __init__(self, stuffed):
+    def __init__(self, stuffed, demand=None):
         self.ports = len(stuffed)
         self.residual = [list(map(int, row)) for row in stuffed]
+        if demand is None:
+            demand = np.zeros_like(stuffed)
+        self.demand = [list(map(int, row)) for row in demand]
+        self.real_left = [list(map(int, row)) for row in demand]
         self.support = [0] * self.ports
         for i, row in enumerate(self.residual):
             for j, value in enumerate(row):
@@ -142,6 +134,17 @@ class _Matcher:
         self.match_row = [-1] * self.ports
         self.match_column = [-1] * self.ports
         self.free_columns = (1 << self.ports) - 1
+
+    def pick_parent(self, candidates):
+        # Least D' left on the candidate's matched pair, ties to the lower row
+        best_row = -1
+        best_left = None
+        for row in candidates:
+            left = self.residual[row][self.match_row[row]]
+            if best_left is None or left < best_left:
+                best_row = row
+                best_left = left
+        return best_row
 
     def augment(self, free_row, perm_count):
         frontiers = [[free_row]]
@@ -166,8 +169,7 @@ class _Matcher:
         for level in range(len(frontiers) - 1, 0, -1):
             candidates = [row for row in frontiers[level]
                           if self.support[row] >> column & 1]
-            parent = _pick_parent(sorted(candidates), self.match_row,
-                                  self.residual)
+            parent = self.pick_parent(sorted(candidates))
             path.append((parent, column))
             column = self.match_row[parent]
         path.append((free_row, column))
@@ -184,10 +186,11 @@ def decompose(stuffed, demand, capacity=CAPACITY):
     perm[j] is the input matched to output j and counts[j] the slots that
     output j reserves among the weight rows of the permutation.
     """
-    matcher = _Matcher(np.asarray(stuffed, dtype=np.int64))
+    matcher = _Matcher(np.asarray(stuffed, dtype=np.int64),
+                       np.asarray(demand, dtype=np.int64))
     ports = matcher.ports
     residual = matcher.residual
-    real_left = [list(map(int, row)) for row in np.asarray(demand)]
+    real_left = matcher.real_left
     bound = permutation_bound(ports)
     stream = []
     remaining = capacity
