@@ -21,6 +21,9 @@ CAPACITY = FRAME_SLOTS - FRAME_SLOTS // CONTROL_PERIOD
 DEMAND_MAX = (1 << 10) - 1
 GOLDEN_MULTIPLIER = 2654435769
 
+# First entries of SPREAD as listed in the specification
+SPREAD_HEAD = [1, 633, 242, 875, 484, 93, 726, 335]
+
 STATUS_OK = "ok"
 STATUS_DEMAND_ERROR = "demand_error"
 STATUS_INTERNAL_ERROR = "internal_error"
@@ -135,16 +138,15 @@ class _Matcher:
         self.match_column = [-1] * self.ports
         self.free_columns = (1 << self.ports) - 1
 
+    def split_key(self, row):
+        # Shorter piece a split would leave: slots placed or still to place
+        column = self.match_row[row]
+        left = self.real_left[row][column]
+        placed = self.demand[row][column] - left
+        return (min(placed, left), self.residual[row][column], row)
+
     def pick_parent(self, candidates):
-        # Least D' left on the candidate's matched pair, ties to the lower row
-        best_row = -1
-        best_left = None
-        for row in candidates:
-            left = self.residual[row][self.match_row[row]]
-            if best_left is None or left < best_left:
-                best_row = row
-                best_left = left
-        return best_row
+        return min(candidates, key=self.split_key)
 
     def augment(self, free_row, perm_count):
         frontiers = [[free_row]]
@@ -169,7 +171,7 @@ class _Matcher:
         for level in range(len(frontiers) - 1, 0, -1):
             candidates = [row for row in frontiers[level]
                           if self.support[row] >> column & 1]
-            parent = self.pick_parent(sorted(candidates))
+            parent = self.pick_parent(candidates)
             path.append((parent, column))
             column = self.match_row[parent]
         path.append((free_row, column))
@@ -196,7 +198,7 @@ def decompose(stuffed, demand, capacity=CAPACITY):
     remaining = capacity
     while remaining > 0:
         if len(stream) >= bound:
-            raise InternalError(-1, len(stream))
+            raise RuntimeError(f"more than {bound} permutations")
         for row in range(ports):
             if matcher.match_row[row] < 0:
                 matcher.augment(row, len(stream))
@@ -291,7 +293,7 @@ def run(demand):
     try:
         stream = decompose(stuffed, demand)
     except InternalError as fault:
-        return Result(demand, STATUS_INTERNAL_ERROR, max(fault.row, 0), stuffed)
+        return Result(demand, STATUS_INTERNAL_ERROR, fault.row, stuffed)
     return Result(demand, STATUS_OK, 0, stuffed, stream, spread(stream))
 
 
@@ -429,20 +431,27 @@ def fault_stuff_covers(stuffed, demand):
             for p in np.argwhere(stuffed < demand)]
 
 
-def fault_permutations(stream, stuffed):
+def fault_permutations(stream, stuffed, demand):
+    # Replays D' and R' to check each permutation, weight and count rule
     faults = []
     ports = stuffed.shape[0]
+    outputs = np.arange(ports)
+    residual = np.array(stuffed, dtype=np.int64)
+    real_left = np.array(demand, dtype=np.int64)
     for k, (perm, weight, counts) in enumerate(stream):
         if sorted(perm) != list(range(ports)):
             faults.append(f"permutation {k} is not a permutation")
             continue
-        if weight <= 0:
-            faults.append(f"permutation {k} has weight {weight}")
-        for j, i in enumerate(perm):
-            if stuffed[i, j] == 0:
-                faults.append(f"permutation {k} uses ({i}, {j}) outside the support")
-            if not 0 <= counts[j] <= weight:
-                faults.append(f"permutation {k} output {j} count {counts[j]}")
+        left = residual[perm, outputs]
+        if (left <= 0).any():
+            faults.append(f"permutation {k} uses a pair outside the support")
+        if weight != left.min():
+            faults.append(f"permutation {k} has weight {weight}, not {left.min()}")
+        expect = np.minimum(weight, real_left[perm, outputs])
+        if not np.array_equal(np.array(counts), expect):
+            faults.append(f"permutation {k} reserved counts differ from min(w, R')")
+        residual[perm, outputs] -= weight
+        real_left[perm, outputs] -= np.array(counts)
     return faults
 
 
@@ -477,13 +486,29 @@ def fault_calendar(calendar, demand, control_period=CONTROL_PERIOD):
     return faults
 
 
+def fault_spread(stream, calendar, table=None):
+    # Replays the spreader one row at a time
+    table = spread_table() if table is None else table
+    faults = []
+    index = 0
+    for k, (perm, weight, counts) in enumerate(stream):
+        for offset in range(weight):
+            slot = table[index + offset]
+            reserved = [offset < count for count in counts]
+            if (calendar.select[slot].tolist() != list(perm)
+                    or calendar.reserved[slot].tolist() != reserved):
+                faults.append(f"row {slot} differs from permutation {k}")
+        index += weight
+    return faults
+
+
 def fault_table(table, frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
     expect = data_slots(frame_slots, control_period)
     faults = []
     if not np.array_equal(np.sort(table), expect):
         faults.append("SPREAD is not a bijection onto the data slots")
-    if table.size and table[0] != expect[0]:
-        faults.append("SPREAD[0] is not the first data slot")
+    if frame_slots == FRAME_SLOTS and list(table[:8]) != SPREAD_HEAD:
+        faults.append("SPREAD does not start as the specification lists")
     return faults
 
 
@@ -499,8 +524,10 @@ def selftest():
     _expect("table: bijection onto data slots", not fault_table(table), log)
     broken = table.copy()
     broken[[5, 6]] = broken[[6, 5]]
-    broken[0] = broken[1]
-    _expect("table: check fails on a broken table", fault_table(broken), log)
+    _expect("table: check fails on swapped entries", fault_table(broken), log)
+    broken = table.copy()
+    broken[900] = broken[901]
+    _expect("table: check fails on a repeated slot", fault_table(broken), log)
     small = spread_table(16, 8)
     _expect("table: proof size bijection", not fault_table(small, 16, 8), log)
 
@@ -535,13 +562,15 @@ def selftest():
         _expect(f"{name}: D lines sum to 1,008", not fault_line_sums(result.stuffed), log)
         _expect(f"{name}: D covers R", not fault_stuff_covers(result.stuffed, demand), log)
         _expect(f"{name}: permutations within the support",
-                not fault_permutations(result.stream, result.stuffed), log)
+                not fault_permutations(result.stream, result.stuffed, demand), log)
         _expect(f"{name}: weights and counts sum back",
                 not fault_sum_back(result.stream, result.stuffed, demand), log)
         _expect(f"{name}: at most 993 permutations",
                 result.perm_count <= permutation_bound(), log)
         _expect(f"{name}: calendar reserves exactly R",
                 not fault_calendar(result.calendar, demand), log)
+        _expect(f"{name}: calendar rows follow the spread rule",
+                not fault_spread(result.stream, result.calendar), log)
 
     # Single permutation of weight 1,008
     demand = cases["single_perm"]
@@ -569,7 +598,8 @@ def selftest():
             np.array_equal(stuffed, expect), log)
 
     # Decomposition tie-break on a hand case
-    _expect("decompose: least D' parent on a hand case", _tie_break_case(), log)
+    _expect("decompose: walk-back parent and end column on hand cases",
+            _tie_break_case(), log)
 
     # Every check fails on a broken result
     result = run(random_full_demand(2))
@@ -583,12 +613,12 @@ def selftest():
     bad_stream = [(list(p), w, list(c)) for p, w, c in result.stream]
     bad_stream[7][0][1] = bad_stream[7][0][0]
     _expect("broken: permutation check fails",
-            fault_permutations(bad_stream, result.stuffed), log)
+            fault_permutations(bad_stream, result.stuffed, demand), log)
     off_support = result.stuffed.copy()
     perm0 = result.stream[0][0]
     off_support[perm0[0], 0] = 0
     _expect("broken: support check fails",
-            fault_permutations(result.stream, off_support), log)
+            fault_permutations(result.stream, off_support, demand), log)
     bad_stream = [(list(p), w, list(c)) for p, w, c in result.stream]
     bad_stream[3] = (bad_stream[3][0], bad_stream[3][1] + 1, bad_stream[3][2])
     _expect("broken: weight sum-back check fails",
@@ -600,10 +630,13 @@ def selftest():
     bad_calendar = Calendar(result.calendar.select.copy(), result.calendar.reserved.copy())
     bad_calendar.reserved[1, 0] = not bad_calendar.reserved[1, 0]
     _expect("broken: calendar count check fails", fault_calendar(bad_calendar, demand), log)
+    _expect("broken: spread rule check fails",
+            fault_spread(result.stream, bad_calendar), log)
     bad_calendar = Calendar(result.calendar.select.copy(), result.calendar.reserved.copy())
     bad_calendar.select[64, 3] = 1
     _expect("broken: control row check fails", fault_calendar(bad_calendar, demand), log)
-    _expect("broken: internal error on an unstuffed matrix", _internal_error_case(), log)
+    _expect("decompose: internal error without an augmenting path",
+            _internal_error_case(), log)
 
     failed = [name for name, passed in log if not passed]
     for name, passed in log:
@@ -612,8 +645,10 @@ def selftest():
     return 0 if not failed else 1
 
 
-def _augment_case(stuffed, matching, free_row):
-    matcher = _Matcher(np.array(stuffed))
+def _augment_case(stuffed, matching, free_row, demand=None, real_left=None):
+    matcher = _Matcher(np.array(stuffed), demand)
+    if real_left is not None:
+        matcher.real_left = [list(row) for row in real_left]
     for row, column in matching:
         matcher.match_row[row] = column
         matcher.match_column[column] = row
@@ -623,22 +658,33 @@ def _augment_case(stuffed, matching, free_row):
 
 
 def _tie_break_case():
-    # Rows 0 and 1 both reach the free column 3 on the second level, so the
-    # parent is the one whose matched pair has less D' left.
+    # Rows 0 and 1 both reach the free column 3 on the second level. Row 0
+    # has placed 1 of 10 slots and row 1 has placed 5 of 10, so row 0 moves
+    # although row 1 has less D' left.
     matching = ((0, 0), (1, 1), (2, 2))
-    least = _augment_case([[5, 0, 0, 5],
-                           [0, 2, 0, 8],
-                           [0, 0, 10, 0],
-                           [5, 5, 0, 0]], matching, 3)
-    tie = _augment_case([[3, 0, 0, 7],
-                         [0, 3, 0, 7],
-                         [0, 0, 10, 0],
-                         [5, 5, 0, 0]], matching, 3)
+    stuffed = [[9, 0, 0, 1],
+               [0, 5, 0, 5],
+               [0, 0, 10, 0],
+               [5, 5, 0, 0]]
+    demand = [[10, 0, 0, 0],
+              [0, 10, 0, 0],
+              [0, 0, 0, 0],
+              [0, 0, 0, 0]]
+
+    def left(row0, row1):
+        return [[row0, 0, 0, 0], [0, row1, 0, 0], [0] * 4, [0] * 4]
+
+    shorter_piece = _augment_case(stuffed, matching, 3, demand, left(9, 5))
+    least_left = _augment_case(stuffed, matching, 3, demand, left(8, 2))
+    lower_row = _augment_case([[5, 0, 0, 5], [0, 5, 0, 5], [0, 0, 10, 0],
+                               [5, 5, 0, 0]], matching, 3, demand, left(8, 8))
+    done_first = _augment_case(stuffed, matching, 3, demand, left(5, 0))
     lowest_free = _augment_case([[5, 0, 0, 5],
                                  [0, 2, 0, 8],
                                  [0, 0, 10, 0],
                                  [0, 5, 0, 5]], ((0, 0), (2, 2)), 3)
-    return (least == [0, 3, 2, 1] and tie == [3, 1, 2, 0]
+    return (shorter_piece == [3, 1, 2, 0] and least_left == [0, 3, 2, 1]
+            and lower_row == [3, 1, 2, 0] and done_first == [0, 3, 2, 1]
             and lowest_free == [0, -1, 2, 1])
 
 
@@ -677,7 +723,11 @@ def main(argv=None):
     elif args.case:
         demand = directed_case(args.case)
     else:
-        demand = read_demand(args.demand)
+        try:
+            demand = read_demand(args.demand)
+        except (OSError, ValueError) as error:
+            print(f"error: {error}", file=sys.stderr)
+            return 2
     result = run(demand)
     write_case(args.out, result)
     print(f"{args.out}: status {result.status}, perm_count {result.perm_count}, "
