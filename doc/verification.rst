@@ -1,0 +1,371 @@
+==================================
+Euphonia-OTN Datapath Test Plan
+==================================
+
+1 Design
+========
+
+The datapath is verified at the top level against a transaction-level
+reference model written in Python with NumPy. The model and the cases are
+written from the interface specification alone. For every case a generator
+writes a stimulus file, which the SystemVerilog testbench plays into
+``eo_top``, and an expectation file, which lists what every transmit port must
+send in every checked slot. Expected values come only from the model. Where
+the model and the RTL disagree, the specification decides which one is fixed.
+
+The model works on cells and register accesses, not on signals. It computes
+the frame timer, the receive side of every port, the deskew tag of every
+slot, the calendar bank roles and the switchover, the crossbar modes and the
+rebuilt transmit header. It also gives the response and read data of every
+APB access in the stimulus.
+
+2 Reference Model
+=================
+
+2.1 Scope
+---------
+
+The model (``dv/model/eo_ref_model.py``) covers the units listed in the
+following table.
+
+=================== ===========================================================
+Unit                Behaviour modelled
+=================== ===========================================================
+Frame timer         T(f, t) per epoch, frame numbers with FRAME_LOAD, position
+                    compare in half range
+Receive port        Delineation over valid beats (HUNT, PRESYNC, SYNC),
+                    header CRC, type, window, duplicate and gap drops, alarms,
+                    port reset and enables
+Deskew buffer       Tag of every entry, present or absent at T + 40
+Calendar            Both banks, shadow writes and reads through CAL_DATA and
+                    CAL_ACCESS, SHADOW_VALID, arm, commit, drain and swap
+Crossbar            Reserved and idle modes, forwarding of present TDM cells
+Transmit port       tx_valid per departure slot, rebuilt header fields
+Registers           Every address of the register map, refusals, W1C status,
+                    the irq level for ``irqwait``
+=================== ===========================================================
+
+Rows that were never written are unknown, because RAM contents are not reset.
+A reserved entry that reads an unknown row is marked ``any``. Every case
+therefore writes every data row before its first switch.
+
+2.2 Build switches
+------------------
+
+Three units are not built yet. Each one is a switch at the top of the model,
+so the expectations change in one place when the unit is added. The switches
+are listed in the following table.
+
+=================== ======= ===================================================
+Switch              Value   Effect while clear
+=================== ======= ===================================================
+scheduler_built     False   No grant exists. Every free output sends idle, RV
+                            and GR are clear, and port, count, credit and lead
+                            of every transmit header are zero
+engine_built        False   ENGINE_STATUS, ENGINE_CYCLES and PERM_COUNT read
+                            zero, ENGINE_CTRL.START and every DEMAND access
+                            are refused
+counters_built      False   Every COUNTER access is refused
+=================== ======= ===================================================
+
+With a switch set, the model refuses to write a case that needs the missing
+behaviour (best effort, an engine run, a counter value) rather than guess it.
+
+2.3 Undecided cycles
+--------------------
+
+The specification bounds an APB access to 16 cycles of its access phase but
+does not fix the cycle in which it completes. The model therefore carries an
+interval for the start, decision, sample and effect cycle of every access.
+Accesses follow one another in file order, so each one takes effect before
+the next one is decided. An exact access starts in its own cycle, which also
+bounds the accesses before it.
+
+The intervals are used as follows:
+
+* A transmit slot whose enable cycle T(d) - 1 falls inside the effect interval
+  of a CTRL or PORT_CTRL write is marked ``any``.
+* A receive port whose mode changes while beats arrive is run once for every
+  cycle of the interval, and a slot whose presence differs between the runs
+  makes every output that selects it ``any``. Port reset is always run this
+  way because the tag read of every slot depends on it.
+* An access whose response or masked read data could differ inside its
+  interval is an error of the case, and the generator stops.
+
+The arm is decided in the first cycle of its access phase, as the
+specification states. Other accesses are taken as decided anywhere between
+that cycle and their latest completion.
+
+2.4 Access allowance
+--------------------
+
+A calendar load is about 1,008 CAL_ACCESS writes plus the CAL_DATA writes
+that change. At the longest legal access the load alone would take 6 to 20
+frames, so the arm that follows it is placed with the allowance in the
+following table. A slower slave makes the exact arm fail to start in its cycle, and the
+testbench reports that, not a wrong expectation.
+
+=================== ========= =================================================
+Access              Allowance Use
+=================== ========= =================================================
+Register access     4 cycles  Setup to completion, for placing exact accesses
+CAL_ACCESS          6 cycles  Includes the wait for the bank
+Arm margin          256 + 1/8 Cycles plus an eighth of the estimated load
+=================== ========= =================================================
+
+The stimulus marks every exact access that relies on the allowance with a
+comment.
+
+3 Test Files
+============
+
+3.1 Cycles and epochs
+---------------------
+
+Each case NAME is a pair of text files, NAME.stim and NAME.exp. A file holds
+one record per line with tokens separated by single spaces. A ``#`` starts a
+comment. Numbers are decimal unless written with a leading ``0x``.
+
+A run consists of epochs. Cycle 0 of an epoch is the first cycle after the
+last rising edge at which ``rst_n`` is sampled low, so a slot index n starts in
+cycle 8n and T(f, t) = (f x SLOTS + t) x 8 with f counted from 0 in the epoch.
+FRAME_LOAD changes only the frame number carried in headers, never the cycle
+count.
+
+3.2 Stimulus file
+-----------------
+
+The records of NAME.stim have the following fields.
+
+.. code-block:: text
+
+   config PORTS BEATS SLOTS CONTROL
+   epoch RESET_CYCLES END_CYCLE
+   link PORT DELAY
+   cell PORT CYCLE TYPE FLAGS TAG FRAME SLOT RPORT COUNT CREDIT ERR
+   junk PORT CYCLE COUNT SEED
+   apb CYCLE W ADDR DATA MASK RESP [exact]
+   apb CYCLE R ADDR DATA MASK RESP [exact]
+   irqwait CYCLE_LIMIT
+
+Their meaning is given in the following table.
+
+=========== ===================================================================
+Record      Meaning
+=========== ===================================================================
+config      First line. The testbench fails if its build differs
+epoch       Holds ``rst_n`` low for RESET_CYCLES (at least 1) and releases it.
+            The epoch runs to cycle END_CYCLE, and the next epoch asserts
+            ``rst_n`` in the following cycle. Activity scheduled at or after
+            END_CYCLE is dropped
+link        The PCS model delays every beat of PORT by DELAY cycles (0 if
+            absent)
+cell        Line card PORT sends beat 0 in CYCLE and the other beats in the
+            cycles after, each reaching the pins DELAY cycles later. The header
+            carries the given fields, lead 0 and a correct CRC
+junk        COUNT consecutive valid beats of random data from SEED, every one
+            with a wrong CRC
+apb         One access. The driver starts its setup phase in the first idle
+            cycle at or after CYCLE, or exactly in CYCLE with ``exact``
+irqwait     The driver waits for ``irq`` and starts the next access in the
+            cycle after it rises, failing if ``irq`` stays low past
+            CYCLE_LIMIT
+=========== ===================================================================
+
+The ERR field of a cell is ``none``, ``crc`` (both CRC bytes inverted) or
+``gapK`` with K from 1 to BEATS - 1 (``rx_valid`` low for one cycle before beat
+K). Payload bytes come from the payload function of (PORT, FRAME, SLOT, TAG).
+
+An APB record is issued in file order by one driver with PSTRB 0xF and PPROT
+0. RESP is ``ok`` or ``err``, the expected PSLVERR. A read passes when
+(PRDATA & MASK) equals DATA, and a write ignores MASK. A refused read expects
+zero.
+
+3.3 Expectation file
+--------------------
+
+The records of NAME.exp have the following fields.
+
+.. code-block:: text
+
+   config PORTS BEATS SLOTS CONTROL
+   epoch
+   window FIRST LAST
+   tx PORT CYCLE KIND TYPE FLAGS TAG FRAME SLOT RPORT COUNT CREDIT LEAD SRC_PORT SRC_FRAME SRC_SLOT SRC_TAG
+   off PORT CYCLE
+   any PORT CYCLE
+
+Their meaning is given in the following table.
+
+=========== ===================================================================
+Record      Meaning
+=========== ===================================================================
+config      First line
+epoch       Starts the records of the next epoch
+window      Every departure slot of every port whose first cycle lies in FIRST
+            to LAST has exactly one tx, off or any record. Any ``tx_valid``
+            activity not explained by a record fails. Nothing outside a window
+            is checked
+tx          Beat 0 at the pins of PORT in CYCLE, the first cycle of a slot.
+            ``tx_valid`` is high for BEATS cycles and low for the rest of the
+            slot. The header fields match, FLAGS as a 4-bit value, and the
+            header CRC is correct
+off         ``tx_valid`` low and ``tx_data`` zero for the whole slot
+any         The slot is not checked
+=========== ===================================================================
+
+KIND is ``data`` or ``idle``. For ``data`` the payload bytes of beat 0 and
+every later beat equal the payload function of (SRC_PORT, SRC_FRAME,
+SRC_SLOT, SRC_TAG). For ``idle`` the payload is zero and the four SRC fields
+are ``-``.
+
+3.4 Payload function
+--------------------
+
+Payload bytes 16 to 255 hold 60 big-endian 32-bit words w[0] to w[59], word k
+in bytes 16 + 4k to 19 + 4k. With a seed s = (TAG x 2654435761 + PORT x 40503
++ FRAME x 65599 + SLOT x 131) mod 2^32, word k is mix((s + k) mod 2^32). The
+function mix(x) applies, in order, x ^= x >> 16, x = x x 0x7feb352d mod 2^32,
+x ^= x >> 15, x = x x 0x846ca68b mod 2^32 and x ^= x >> 16. At the proof size a
+cell has two beats, so only words 0 to 11 are sent.
+
+The model uses the same function to decide which payload beats pass as a
+header when a port is in HUNT.
+
+4 Test Cases
+============
+
+Every case enables the element and every port, starts line-card traffic
+until every link is in SYNC, loads a shadow calendar through CAL_DATA and
+CAL_ACCESS over every data row, marks it valid, writes SWITCH_FRAME and arms
+in an exact cycle. TDM traffic then runs on every port in every data slot.
+Line cards send nothing in control slots. The case definitions are in
+``dv/tests/cases`` and each carries its own fixed seed.
+
+The cases are listed in the following table.
+
+==================== ========== ==================================================== ==============
+Case                 Sizes      Checks                                               Review item
+==================== ========== ==================================================== ==============
+``basic``            full,      Random calendar with about 60 % reserved, random     DR-8 (proof)
+                     proof      link offsets 0 to 24, two frames after the switch
+``full_port``        full       Output 0 from one input in all 1,008 data slots
+                                beside sparse outputs
+``skew_limit``       full       Links at offsets 0 and 24 in one run, a link at      DR-1
+                                offset 32 with every cell dropped and SKEW_LATE
+                                read, a link at -8 with SKEW_EARLY read, other
+                                ports unaffected
+``switch_last_slot`` full       Arm in the last slot of frame F - 1 switches at the  DR-2
+                                end of F with every cell on both sides checked. Arm
+                                in the last slot of the next frame is refused,
+                                sets SWITCH_MISSED and no switch follows
+``switch_wrap``      full       FRAME_LOAD below 2^16, arm in the last cycle before  DR-2
+                                the cut-off of frame 65535 (commit in the next
+                                cycle) and a switch across the wrap. Arm for the
+                                current frame plus 40,000 refused as passed
+``drain``            full       Row write, second arm and SWITCH_FRAME refused       DR-3, SR-4,
+                                while draining, GRANT_LEAD refused while armed,      SR-6
+                                row write in the first cycle after SWITCH_DONE
+                                raises ``irq`` accepted and read back, every
+                                reserved cell of the last old frame checked
+``crc_delineation``  full       Isolated CRC errors, six bad headers that keep
+                                SYNC, seven bad headers with a junk burst and
+                                recovery after six good ones, an idle cell with a
+                                bad CRC as the seventh bad header,
+                                DELINEATION_LOSS read and cleared
+``gap``              full       Gaps before beat 1 and beat 7 (at offset 24),
+                                duplicate stamps, a duplicate after a gap, best
+                                effort, idle and unknown types in data slots,
+                                ignored slot bits 15:10
+``port_reset``       full       PORT_RESET of one port for six slots under
+                                traffic, access in the first cycle after the
+                                release, resynchronisation
+``rst_n``            full       ``rst_n`` under traffic, access in cycle 0 of the
+                                new epoch, reset values, idle outputs with no
+                                calendar, new load and switch
+``registers``        full       ID, CONFIG, reset values, unmapped and read-only     DR-6 (range)
+                                addresses, engine and counter refusals, the
+                                refusals of the register rules that apply without
+                                the engine and the credit scheduler
+==================== ========== ==================================================== ==============
+
+The generator gives the following figures for the seeds in the case files.
+Records are counted over all checked windows.
+
+==================== ======== ========= ======== ======== ======== ========
+Case                 Cycles   Accesses  Refused  Data     Idle     Any
+==================== ======== ========= ======== ======== ======== ========
+``basic``            65,616   9,103     0        38,586   34,533   1,121
+``basic`` (proof)    976      36        0        72       205      29
+``full_port``        25,176   1,399     0        4,386    38,045   1,121
+``skew_limit``       24,656   1,664     0        18,733   21,618   1,121
+``switch_last_slot`` 50,776   3,278     1        42,675   29,293   0
+``switch_wrap``      32,848   1,667     1        39,006   34,114   1,248
+``drain``            36,952   3,271     6        28,648   20,792   0
+``crc_delineation``  24,656   1,644     0        22,185   18,166   1,121
+``gap``              24,656   1,682     0        22,179   18,172   1,121
+``port_reset``       20,568   1,663     0        11,157   12,802   1,157
+``rst_n``            39,515   3,337     1        14,942   25,218   1,632
+``registers``        18,520   1,802     62       4,953    9,671    0
+==================== ======== ========= ======== ======== ======== ========
+
+Most ``any`` records lie in the first slots of an epoch, where the enables of
+32 ports follow one another without exact cycles.
+
+5 Target 1
+==========
+
+Target 1 asks that every reserved cell leaves at exactly T + 48 cycles, on
+every port and calendar, across a switchover and at the skew limit. The
+testbench measures it from every ``tx`` record of KIND ``data`` and TYPE 1.
+The model places such a record at T + 48 of its source slot. The testbench
+measures on its own the cycle in which the header of that cell appears at
+the pins. It prints ``target1: N reserved cells, latency min A max B cycles``
+and fails unless A and B are both 48. The cases ``skew_limit``,
+``switch_last_slot`` and ``switch_wrap`` carry the limit cases.
+
+6 Generator
+===========
+
+The generator writes every case at one size into a folder:
+
+.. code-block:: sh
+
+   python3 dv/model/eo_gen_cases.py --out build/cases
+   python3 dv/model/eo_gen_cases.py --out build/cases_proof --size proof
+   python3 dv/model/eo_gen_cases.py --out build/cases --case drain
+
+Only ``basic`` has a proof-size build. The output depends only on the seeds.
+``python3 dv/model/eo_ref_model.py --selftest`` checks the CRC against its
+check value and the scalar and vector forms of the payload function.
+
+After writing a case the generator reads both files back and checks them:
+
+* Beats of one link never overlap at the pins.
+* Every slot of every port in every window has exactly one record.
+* Every data record has a cell of that stamp and tag on its source link, in
+  the window of its source slot.
+* The departure slot is six slots after the source slot and the flags are CV,
+  with FS in departure slot 0.
+* The calendar rebuilt from the accepted APB writes of the stimulus reserves
+  the output of every data record from its source port. This check does not
+  use the model.
+* At least one reserved data cell is checked.
+
+A case also states the response and read value it means to test. The
+generator stops when the model disagrees, so a mistake in a case cannot turn
+into a silently weaker check.
+
+7 Limits
+========
+
+The following points are not covered by these cases:
+
+* Partial write strobes cannot be expressed, because the stimulus always
+  drives PSTRB 0xF.
+* Best effort, grants, credits, the schedule engine and the counters wait for
+  their units, as described in section 2.2.
+* ACTIVE_BANK is masked while no calendar is active, because its value is not
+  specified then.
+* Reads of fields wider than their register (SWITCH_FRAME above bit 15,
+  CAL_DATA bits 6:5) expect zero in the unused bits.

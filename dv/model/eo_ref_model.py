@@ -1,0 +1,1561 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# eo_ref_model.py : transaction-level reference model of the datapath
+# ----------------------------------------------------------------------------
+
+import argparse
+import copy
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# ============================================================================
+# Build switches
+# ============================================================================
+# Units that the element does not contain yet. Until they exist, the engine
+# registers read as an idle engine, the ring stays empty and no grant is sent.
+
+scheduler_built = False
+engine_built = False
+counters_built = False
+
+# ============================================================================
+# Constants
+# ============================================================================
+
+SLOT_CYCLES      = 8
+FRAME_MODULUS    = 1 << 16
+WINDOW_OFFSET    = 7
+SKEW_MAX         = 24
+DESKEW_CELLS     = 4
+TAG_READ_CYCLE   = 40
+XBAR_DELAY_SLOTS = 6
+TX_PIN_CYCLE     = 48
+XBAR_READ_BEHIND = 4
+SCHED_AHEAD      = 3
+GOOD_TO_SYNC     = 6
+BAD_TO_HUNT      = 7
+GRANT_LEAD_RESET = 16
+GRANT_LEAD_MIN   = 2
+GRANT_LEAD_MAX   = 57
+ACCESS_LIMIT     = 16
+ID_VALUE         = 0x454F0100
+HEADER_BYTES     = 16
+
+TYPE_IDLE = 0
+TYPE_TDM  = 1
+TYPE_BE   = 2
+
+FLAG_FS = 8
+FLAG_RV = 4
+FLAG_CV = 2
+FLAG_GR = 1
+
+CTRL_ENABLE    = 1
+CTRL_BE_ENABLE = 2
+
+PORT_RX_EN    = 1
+PORT_TX_EN    = 2
+PORT_RESET    = 4
+PORT_BE_RESET = 8
+
+STATUS_SYNC       = 1
+STATUS_LOSS       = 2
+STATUS_SKEW_EARLY = 4
+STATUS_SKEW_LATE  = 8
+STATUS_CREDIT     = 16
+ALARM_BITS        = 0x1E
+
+ALARMS            = (STATUS_LOSS, STATUS_SKEW_EARLY, STATUS_SKEW_LATE, STATUS_CREDIT)
+
+INT_PORT_ALARM    = 1
+INT_SWITCH_DONE   = 0x10
+INT_SWITCH_MISSED = 0x20
+INT_BITS          = 0x3F
+
+SWITCH_ARM    = 1
+SWITCH_DISARM = 2
+SWITCH_COMMIT = 4
+
+CAL_WRITE  = 1 << 16
+CAL_ACTIVE = 1 << 17
+
+# ============================================================================
+# Register map
+# ============================================================================
+
+REG_ID            = 0x0000
+REG_CONFIG        = 0x0004
+REG_CTRL          = 0x0008
+REG_GRANT_LEAD    = 0x000C
+REG_STATUS        = 0x0010
+REG_TIMER         = 0x0014
+REG_FRAME_LOAD    = 0x0018
+REG_SWITCH_FRAME  = 0x0020
+REG_SWITCH_CTRL   = 0x0024
+REG_CAL_STATUS    = 0x0028
+REG_CAL_ACCESS    = 0x0030
+REG_CAL_DATA      = 0x0040
+REG_ENGINE_CTRL   = 0x0060
+REG_ENGINE_STATUS = 0x0064
+REG_ENGINE_CYCLES = 0x0068
+REG_PERM_COUNT    = 0x006C
+REG_INT_STATUS    = 0x0070
+REG_INT_ENABLE    = 0x0074
+REG_PORT_CTRL     = 0x0100
+REG_PORT_STATUS   = 0x0180
+REG_CREDIT_INIT   = 0x0200
+REG_CREDIT_POOL   = 0x0280
+REG_DEMAND        = 0x1000
+REG_COUNTER       = 0x2000
+
+FIXED_REGISTERS = {
+    REG_ID:            "ID",
+    REG_CONFIG:        "CONFIG",
+    REG_CTRL:          "CTRL",
+    REG_GRANT_LEAD:    "GRANT_LEAD",
+    REG_STATUS:        "STATUS",
+    REG_TIMER:         "TIMER",
+    REG_FRAME_LOAD:    "FRAME_LOAD",
+    REG_SWITCH_FRAME:  "SWITCH_FRAME",
+    REG_SWITCH_CTRL:   "SWITCH_CTRL",
+    REG_CAL_STATUS:    "CAL_STATUS",
+    REG_CAL_ACCESS:    "CAL_ACCESS",
+    REG_ENGINE_CTRL:   "ENGINE_CTRL",
+    REG_ENGINE_STATUS: "ENGINE_STATUS",
+    REG_ENGINE_CYCLES: "ENGINE_CYCLES",
+    REG_PERM_COUNT:    "PERM_COUNT",
+    REG_INT_STATUS:    "INT_STATUS",
+    REG_INT_ENABLE:    "INT_ENABLE",
+}
+
+PORT_REGISTERS = (
+    (REG_PORT_CTRL,   "PORT_CTRL"),
+    (REG_PORT_STATUS, "PORT_STATUS"),
+    (REG_CREDIT_INIT, "CREDIT_INIT"),
+    (REG_CREDIT_POOL, "CREDIT_POOL"),
+)
+
+READ_ONLY = {"ID", "CONFIG", "STATUS", "TIMER", "CAL_STATUS", "ENGINE_STATUS",
+             "ENGINE_CYCLES", "PERM_COUNT", "CREDIT_POOL"}
+WRITE_ONLY = {"FRAME_LOAD", "SWITCH_CTRL", "CAL_ACCESS", "ENGINE_CTRL"}
+
+COUNTERS_PER_PORT = 9
+
+
+class ModelError(Exception):
+    """The scenario asks for something the model cannot decide."""
+
+
+# ============================================================================
+# Sizes
+# ============================================================================
+
+
+@dataclass(frozen=True)
+class Sizes:
+    ports: int
+    beats: int
+    slots: int
+    control: int
+
+    @property
+    def frame_cycles(self):
+        return self.slots * SLOT_CYCLES
+
+    @property
+    def positions(self):
+        return FRAME_MODULUS * self.slots
+
+    @property
+    def data_words(self):
+        return (self.ports + 3) // 4
+
+    @property
+    def config_word(self):
+        return self.ports | self.beats << 8 | self.slots << 16
+
+    def is_control(self, slot):
+        return slot % self.control == 0
+
+    def data_rows(self):
+        return [row for row in range(self.slots) if not self.is_control(row)]
+
+
+SIZES = {
+    "full":  Sizes(ports=32, beats=8, slots=1024, control=64),
+    "proof": Sizes(ports=4, beats=2, slots=16, control=8),
+}
+
+# ============================================================================
+# Scenario
+# ============================================================================
+
+
+@dataclass
+class Cell:
+    port: int
+    cycle: int
+    type: int
+    flags: int
+    tag: int
+    frame: int
+    slot: int
+    rport: int = 0
+    count: int = 0
+    credit: int = 0
+    err: str = "none"
+
+    @property
+    def gap_beat(self):
+        return int(self.err[3:]) if self.err.startswith("gap") else 0
+
+
+@dataclass
+class Junk:
+    port: int
+    cycle: int
+    count: int
+    seed: int
+
+
+@dataclass
+class Access:
+    cycle: int
+    write: bool
+    addr: int
+    data: int = 0
+    mask: int = 0xFFFFFFFF
+    exact: bool = False
+    expect: str = None
+    label: str = ""
+    intended: int = None
+    resp: str = None
+    value: int = None
+    notes: list = field(default_factory=list)
+    timing: object = None
+
+
+@dataclass
+class IrqWait:
+    limit: int
+    label: str = ""
+    start: tuple = None
+
+
+@dataclass
+class Epoch:
+    reset_cycles: int
+    end_cycle: int = 0
+    links: dict = field(default_factory=dict)
+    cells: list = field(default_factory=list)
+    junk: list = field(default_factory=list)
+    ops: list = field(default_factory=list)
+    windows: list = field(default_factory=list)
+
+
+@dataclass
+class Scenario:
+    name: str
+    sizes: Sizes
+    epochs: list = field(default_factory=list)
+
+# ============================================================================
+# Header CRC and payload
+# ============================================================================
+
+
+def _crc_table():
+    table = np.zeros(256, dtype=np.uint32)
+    for byte in range(256):
+        crc = byte << 8
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x1021) if crc & 0x8000 else crc << 1
+        table[byte] = crc & 0xFFFF
+    return table
+
+
+CRC_TABLE = _crc_table()
+
+
+def crc16(data):
+    crc = 0xFFFF
+    for byte in data:
+        crc = ((crc << 8) & 0xFFFF) ^ int(CRC_TABLE[((crc >> 8) ^ byte) & 0xFF])
+    return crc
+
+
+def crc16_rows(rows):
+    """CRC of every row of a (n, k) uint8 array."""
+    crc = np.full(rows.shape[0], 0xFFFF, dtype=np.uint32)
+    for column in range(rows.shape[1]):
+        index = ((crc >> 8) ^ rows[:, column].astype(np.uint32)) & 0xFF
+        crc = ((crc << 8) & 0xFFFF) ^ CRC_TABLE[index]
+    return crc
+
+
+def header_bytes(cell_type, flags, tag, frame, slot, port=0, count=0, credit=0,
+                 lead=0):
+    head = [
+        (cell_type & 0xF) << 4 | (flags & 0xF),
+        tag >> 16 & 0xFF, tag >> 8 & 0xFF, tag & 0xFF,
+        frame >> 8 & 0xFF, frame & 0xFF,
+        slot >> 8 & 0xFF, slot & 0xFF,
+        port & 0x1F,
+        count >> 8 & 0xFF, count & 0xFF,
+        credit >> 8 & 0xFF, credit & 0xFF,
+        lead & 0x3F,
+    ]
+    crc = crc16(head)
+    return head + [crc >> 8, crc & 0xFF]
+
+
+def _mix(x):
+    x = x & 0xFFFFFFFF
+    x ^= x >> 16
+    x = (x * 0x7FEB352D) & 0xFFFFFFFF
+    x ^= x >> 15
+    x = (x * 0x846CA68B) & 0xFFFFFFFF
+    x ^= x >> 16
+    return x
+
+
+def payload_seed(port, frame, slot, tag):
+    return (tag * 2654435761 + port * 40503 + frame * 65599 + slot * 131) \
+        & 0xFFFFFFFF
+
+
+def payload_words(port, frame, slot, tag, count=60):
+    seed = payload_seed(port, frame, slot, tag)
+    return [_mix(seed + k) for k in range(count)]
+
+
+def payload_words_array(seeds, first, count):
+    """Words first .. first+count-1 of the payload of every seed (uint64)."""
+    seeds = np.asarray(seeds, dtype=np.uint64)
+    k = np.arange(first, first + count, dtype=np.uint64)
+    x = (seeds[:, None] + k[None, :]) & np.uint64(0xFFFFFFFF)
+    x ^= x >> np.uint64(16)
+    x = (x * np.uint64(0x7FEB352D)) & np.uint64(0xFFFFFFFF)
+    x ^= x >> np.uint64(15)
+    x = (x * np.uint64(0x846CA68B)) & np.uint64(0xFFFFFFFF)
+    x ^= x >> np.uint64(16)
+    return x
+
+
+def payload_beat_good(cells, beats):
+    """Per cell and beat 1.., whether the beat would pass as a header.
+
+    Beat j holds payload words 8j-4 .. 8j-1 in its first 16 bytes, so a
+    receive port in HUNT tests those four words as a header.
+    """
+    if not cells or beats < 2:
+        return np.zeros((len(cells), max(beats - 1, 0)), dtype=bool)
+    seeds = np.array([payload_seed(c.port, c.frame, c.slot, c.tag) for c in cells],
+                     dtype=np.uint64)
+    good = np.zeros((len(cells), beats - 1), dtype=bool)
+    shifts = np.array([24, 16, 8, 0], dtype=np.uint64)
+    for beat in range(1, beats):
+        words = payload_words_array(seeds, 8 * beat - 4, 4)
+        raw = ((words[:, :, None] >> shifts[None, None, :]) & np.uint64(0xFF))
+        raw = raw.reshape(len(cells), 16).astype(np.uint8)
+        crc = crc16_rows(raw[:, :14])
+        stored = raw[:, 14].astype(np.uint32) << 8 | raw[:, 15].astype(np.uint32)
+        good[:, beat - 1] = crc == stored
+    return good
+
+# ============================================================================
+# Frame positions
+# ============================================================================
+
+
+def half_range(difference, modulus):
+    difference %= modulus
+    return difference - modulus if difference >= modulus // 2 else difference
+
+
+class FrameNumbers:
+    """Frame numbering of one epoch, with the loads of FRAME_LOAD."""
+
+    def __init__(self, sizes):
+        self.sizes = sizes
+        self.changes = []
+
+    def add(self, first, last, offset):
+        self.changes.append((first, last, offset))
+
+    def offset_at(self, cycle):
+        offset = 0
+        for first, last, value in self.changes:
+            if cycle >= last:
+                offset = value
+            elif cycle >= first:
+                raise ModelError(f"frame number at cycle {cycle} depends on when "
+                                 f"FRAME_LOAD completes")
+        return offset
+
+    def position(self, cycle):
+        sizes = self.sizes
+        slot_index = cycle // SLOT_CYCLES
+        return (slot_index + self.offset_at(cycle) * sizes.slots) % sizes.positions
+
+    def frame(self, slot_index):
+        cycle = slot_index * SLOT_CYCLES
+        return (slot_index // self.sizes.slots + self.offset_at(cycle)) \
+            % FRAME_MODULUS
+
+# ============================================================================
+# Access timing
+# ============================================================================
+
+
+@dataclass
+class Timing:
+    start: tuple
+    access: tuple
+    decide: tuple
+    sample: tuple
+    effect: tuple
+    assumed: bool = False
+
+
+def plan_segment(ops, done, epoch_end):
+    """Start, decision and effect intervals of consecutive APB accesses.
+
+    done is the interval of the cycle in which the driver finished the
+    previous record. The upper bounds assume the longest legal access and are
+    then cut back by every exact access, which the testbench starts in its
+    own cycle or fails.
+    """
+    count = len(ops)
+    start_lo = [0] * count
+    start_hi = [0] * count
+    assumed = [False] * count
+    done_lo, done_hi = done
+    for index, op in enumerate(ops):
+        low = max(op.cycle, done_lo + 1)
+        high = max(op.cycle, done_hi + 1)
+        if op.exact:
+            if low > op.cycle:
+                raise ModelError(f"exact access at {op.cycle} ({op.label}) cannot "
+                                 f"start before {low}")
+            assumed[index] = high > op.cycle
+            low = high = op.cycle
+        start_lo[index] = low
+        start_hi[index] = high
+        done_lo = low + 1
+        done_hi = high + 1 + ACCESS_LIMIT
+
+    # Exact accesses bound the ones before them
+    for index in range(count - 1, -1, -1):
+        if not ops[index].exact:
+            continue
+        bound = ops[index].cycle - 1
+        for before in range(index - 1, -1, -1):
+            if ops[before].exact:
+                break
+            start_hi[before] = min(start_hi[before], bound - 1)
+            if start_hi[before] < start_lo[before]:
+                raise ModelError(f"exact access at {ops[index].cycle} "
+                                 f"({ops[index].label}) leaves no time for "
+                                 f"{ops[before].label}")
+            bound = start_hi[before] - 1
+
+    timings = []
+    for index, op in enumerate(ops):
+        access = (start_lo[index] + 1, start_hi[index] + 1)
+        if index + 1 < count:
+            next_start = start_hi[index + 1]
+        else:
+            next_start = access[1] + ACCESS_LIMIT + 1
+        complete_hi = min(access[1] + ACCESS_LIMIT, next_start - 1)
+        is_arm = op.write and op.addr == REG_SWITCH_CTRL and op.data & 7 == SWITCH_ARM
+        decide = access if is_arm else (access[0], complete_hi)
+        timings.append(Timing(start=(start_lo[index], start_hi[index]),
+                              access=access, decide=decide,
+                              sample=(access[0], complete_hi),
+                              effect=(access[0] + 1, complete_hi + 1),
+                              assumed=assumed[index]))
+        if complete_hi >= epoch_end:
+            raise ModelError(f"access {op.label} at {op.cycle} may still run at the "
+                             f"end of the epoch ({epoch_end})")
+    last = timings[-1] if timings else None
+    end = (last.access[0], last.effect[1] - 1) if last else done
+    return timings, end
+
+# ============================================================================
+# Register state
+# ============================================================================
+
+
+@dataclass
+class Switch:
+    frame: int
+    bank: int
+    commit: int
+    swap: int
+    first_slot: int
+    calendar: np.ndarray
+
+
+class Control:
+    """Register and calendar state, updated in APB order."""
+
+    def __init__(self, sizes):
+        self.sizes = sizes
+        self.ctrl = 0
+        self.grant_lead = GRANT_LEAD_RESET
+        self.switch_frame = 0
+        self.int_enable = 0
+        self.int_status = 0
+        self.cal_data = [0] * 32
+        self.banks = [np.full((sizes.slots, sizes.ports), -1, dtype=np.int16)
+                      for _ in range(2)]
+        self.shadow = 0
+        self.active = None
+        self.shadow_valid = False
+        self.phase = "idle"
+        self.pending = None
+        self.port_ctrl = [0] * sizes.ports
+        self.credit_init = [0] * sizes.ports
+        self.pool = [0] * sizes.ports
+        self.demand = {}
+        self.frame_offset = 0
+        self.events = []
+
+    def apply(self, event):
+        kind, _cycle = event
+        if kind == "commit":
+            self.phase = "draining"
+        elif kind == "swap":
+            switch = self.pending
+            self.active = switch.bank
+            self.shadow = 1 - switch.bank
+            self.shadow_valid = False
+            self.int_status |= INT_SWITCH_DONE
+            self.phase = "idle"
+            self.pending = None
+        self.events.remove(event)
+
+    def signature(self):
+        return (self.ctrl, self.grant_lead, self.switch_frame, self.int_status,
+                tuple(self.cal_data), self.shadow, self.active, self.shadow_valid,
+                self.phase, tuple(self.port_ctrl), self.frame_offset,
+                self.banks[0].tobytes(), self.banks[1].tobytes())
+
+
+@dataclass
+class Outcome:
+    resp: str
+    value: int = 0
+    known: int = 0xFFFFFFFF
+    deferred: tuple = None
+    effects: list = field(default_factory=list)
+    notes: list = field(default_factory=list)
+
+    def key(self):
+        return (self.resp, self.value & self.known, self.known, self.deferred)
+
+
+def decode(addr, sizes):
+    if addr & 3 or addr > 0xFFFF:
+        return None
+    if addr in FIXED_REGISTERS:
+        return FIXED_REGISTERS[addr], 0
+    if REG_CAL_DATA <= addr < REG_CAL_DATA + 32:
+        word = (addr - REG_CAL_DATA) // 4
+        if word >= sizes.data_words:
+            raise ModelError(f"CAL_DATA{word} has no outputs in this build")
+        return "CAL_DATA", word
+    for base, name in PORT_REGISTERS:
+        if base <= addr < base + 0x80:
+            port = (addr - base) // 4
+            return (name, port) if port < sizes.ports else None
+    if REG_DEMAND <= addr < REG_COUNTER:
+        index = (addr - REG_DEMAND) // 4
+        row, column = divmod(index, 32)
+        return ("DEMAND", index) if row < sizes.ports and column < sizes.ports \
+            else None
+    if REG_COUNTER <= addr < REG_COUNTER + 64 * 32:
+        port, offset = divmod(addr - REG_COUNTER, 64)
+        counter = offset // 4
+        if port < sizes.ports and counter < COUNTERS_PER_PORT:
+            return "COUNTER", (port, counter)
+    return None
+
+
+class RegisterModel:
+    def __init__(self, sizes, build, frames):
+        self.sizes = sizes
+        self.build = build
+        self.frames = frames
+        self.state = Control(sizes)
+        self.enables = []
+        self.switches = []
+        self.status_clears = []
+
+    # ------------------------------------------------------------------------
+    # Scheduler position
+    # ------------------------------------------------------------------------
+
+    def sched_position(self, state, cycle):
+        sizes = self.sizes
+        timer = (cycle // SLOT_CYCLES + state.frame_offset * sizes.slots) \
+            % sizes.positions
+        return (timer + state.grant_lead + SCHED_AHEAD) % sizes.positions
+
+    def arm_in_time(self, state, cycle):
+        sizes = self.sizes
+        limit = (state.switch_frame * sizes.slots + sizes.slots - 1) % sizes.positions
+        ahead = (limit - self.sched_position(state, cycle)) % sizes.positions
+        return ahead < sizes.positions // 2
+
+    # ------------------------------------------------------------------------
+    # One access
+    # ------------------------------------------------------------------------
+
+    def run(self, op, timing):
+        state = self.state
+        lo, hi = timing.decide
+        for event in sorted(state.events, key=lambda e: e[1]):
+            if event[1] < lo - 1:
+                state.apply(event)
+        near = sorted((e for e in state.events if e[1] <= hi + 1),
+                      key=lambda e: e[1])
+        if not near:
+            outcome = self.evaluate(state, op, timing)
+        else:
+            trials = []
+            for count in range(len(near) + 1):
+                trial = copy.deepcopy(state)
+                for event in near[:count]:
+                    trial.apply(event)
+                result = self.evaluate(trial, op, timing)
+                for event in near[count:]:
+                    trial.apply(event)
+                trials.append((result, trial))
+            keys = {(r.key(), t.signature()) for r, t in trials}
+            if len(keys) > 1:
+                raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: outcome "
+                                 f"depends on the order against "
+                                 f"{[e[0] for e in near]} near cycle {near[0][1]}")
+            outcome, self.state = trials[-1]
+        for effect in outcome.effects:
+            self.record(effect, timing)
+        return outcome
+
+    def record(self, effect, timing):
+        kind = effect[0]
+        if kind == "enables":
+            self.enables.append((timing.effect, effect[1], list(effect[2])))
+        elif kind == "frame_offset":
+            self.frames.add(timing.effect[0], timing.effect[1], effect[1])
+        elif kind == "switch":
+            self.switches.append(effect[1])
+        elif kind == "cancel":
+            self.switches.pop()
+        elif kind == "status_clear":
+            self.status_clears.append((effect[1], effect[2], timing.effect))
+
+    def evaluate(self, state, op, timing):
+        sizes = self.sizes
+        build = self.build
+        where = decode(op.addr, sizes)
+        if where is None:
+            return Outcome("err", 0)
+        name, index = where
+
+        if name == "DEMAND" and not build["engine_built"]:
+            return Outcome("err", 0)
+        if name == "COUNTER":
+            if not build["counters_built"]:
+                return Outcome("err", 0)
+            raise ModelError("counter values are not modelled")
+
+        if not op.write:
+            return self.read(state, name, index, timing)
+        if name in READ_ONLY:
+            return Outcome("err", 0)
+        return self.write(state, name, index, op, timing)
+
+    # ------------------------------------------------------------------------
+    # Reads
+    # ------------------------------------------------------------------------
+
+    def read(self, state, name, index, timing):
+        sizes = self.sizes
+        if name in WRITE_ONLY:
+            return Outcome("ok", 0)
+        if name == "ID":
+            return Outcome("ok", ID_VALUE)
+        if name == "CONFIG":
+            return Outcome("ok", sizes.config_word)
+        if name == "CTRL":
+            return Outcome("ok", state.ctrl)
+        if name == "GRANT_LEAD":
+            return Outcome("ok", state.grant_lead)
+        if name == "STATUS":
+            # No grant is ever issued, so the ring reads empty
+            return Outcome("ok", 1)
+        if name == "TIMER":
+            return self.read_timer(state, timing)
+        if name == "SWITCH_FRAME":
+            return Outcome("ok", state.switch_frame)
+        if name == "CAL_STATUS":
+            value = (state.active is not None) | (state.shadow_valid << 2) \
+                | ((state.phase == "armed") << 3) | ((state.phase == "draining") << 4)
+            known = 0x1D
+            if state.active is not None:
+                value |= state.active << 1
+                known |= 2
+            return Outcome("ok", value, known)
+        if name == "CAL_DATA":
+            value = 0
+            known = 0
+            for byte in range(4):
+                content = state.cal_data[4 * index + byte]
+                if content >= 0:
+                    value |= content << 8 * byte
+                    known |= 0xFF << 8 * byte
+            return Outcome("ok", value, known)
+        if name in ("ENGINE_STATUS", "ENGINE_CYCLES", "PERM_COUNT"):
+            return Outcome("ok", 0)
+        if name == "INT_STATUS":
+            return Outcome("ok", state.int_status, deferred=("int_status",))
+        if name == "INT_ENABLE":
+            return Outcome("ok", state.int_enable)
+        if name == "PORT_CTRL":
+            return Outcome("ok", state.port_ctrl[index] & 7)
+        if name == "PORT_STATUS":
+            return Outcome("ok", 0, deferred=("port_status", index,
+                                              len(self.status_clears)))
+        if name == "CREDIT_INIT":
+            return Outcome("ok", state.credit_init[index])
+        if name == "CREDIT_POOL":
+            return Outcome("ok", state.pool[index])
+        if name == "DEMAND":
+            return Outcome("ok", state.demand.get(index, 0))
+        raise ModelError(f"read of {name} not modelled")
+
+    def read_timer(self, state, timing):
+        sizes = self.sizes
+        first, last = timing.sample
+        values = set()
+        for slot_index in range(first // SLOT_CYCLES, last // SLOT_CYCLES + 1):
+            frame = (slot_index // sizes.slots + state.frame_offset) % FRAME_MODULUS
+            values.add(frame << 16 | slot_index % sizes.slots)
+        value = min(values)
+        known = 0xFFFFFFFF
+        for other in values:
+            known &= ~(value ^ other)
+        return Outcome("ok", value, known & 0xFFFFFFFF)
+
+    # ------------------------------------------------------------------------
+    # Writes
+    # ------------------------------------------------------------------------
+
+    def write(self, state, name, index, op, timing):
+        sizes = self.sizes
+        build = self.build
+        data = op.data & 0xFFFFFFFF
+        busy = state.phase != "idle"
+
+        if name == "CTRL":
+            if data & CTRL_BE_ENABLE and build["scheduler_built"]:
+                raise ModelError("best effort with a credit scheduler is not modelled")
+            state.ctrl = data & 3
+            return Outcome("ok", effects=[("enables", state.ctrl, state.port_ctrl)])
+
+        if name == "GRANT_LEAD":
+            lead = data & 0x3F
+            if lead < GRANT_LEAD_MIN or lead > GRANT_LEAD_MAX \
+                    or state.ctrl & CTRL_BE_ENABLE or busy:
+                return Outcome("err")
+            state.grant_lead = lead
+            return Outcome("ok")
+
+        if name == "FRAME_LOAD":
+            if state.ctrl & CTRL_ENABLE or busy:
+                return Outcome("err")
+            first, last = timing.effect
+            frame_cycles = sizes.frame_cycles
+            if first // frame_cycles != last // frame_cycles:
+                raise ModelError("FRAME_LOAD may take effect on either side of a "
+                                 "frame boundary")
+            state.frame_offset = ((data & 0xFFFF) - first // frame_cycles) \
+                % FRAME_MODULUS
+            return Outcome("ok", effects=[("frame_offset", state.frame_offset)])
+
+        if name == "SWITCH_FRAME":
+            if busy:
+                return Outcome("err")
+            state.switch_frame = data & 0xFFFF
+            return Outcome("ok")
+
+        if name == "SWITCH_CTRL":
+            return self.switch_ctrl(state, data & 7, timing)
+
+        if name == "CAL_ACCESS":
+            return self.cal_access(state, data, busy)
+
+        if name == "CAL_DATA":
+            for byte in range(4):
+                state.cal_data[4 * index + byte] = (data >> 8 * byte) & 0x9F
+            return Outcome("ok")
+
+        if name == "ENGINE_CTRL":
+            start = data & 1
+            abort = data & 2
+            if start and abort:
+                raise ModelError("START with ABORT is not modelled")
+            if start:
+                if not build["engine_built"]:
+                    return Outcome("err")
+                raise ModelError("engine runs are not modelled")
+            return Outcome("ok")
+
+        if name == "INT_STATUS":
+            state.int_status &= ~(data & (INT_BITS & ~INT_PORT_ALARM))
+            return Outcome("ok")
+
+        if name == "INT_ENABLE":
+            state.int_enable = data & INT_BITS
+            return Outcome("ok")
+
+        if name == "PORT_CTRL":
+            state.port_ctrl[index] = data & 7
+            if data & PORT_BE_RESET:
+                state.pool[index] = state.credit_init[index]
+            return Outcome("ok", effects=[("enables", state.ctrl, state.port_ctrl)])
+
+        if name == "PORT_STATUS":
+            return Outcome("ok", effects=[("status_clear", index, data & ALARM_BITS)])
+
+        if name == "CREDIT_INIT":
+            if state.ctrl & CTRL_BE_ENABLE:
+                return Outcome("err")
+            state.credit_init[index] = data & 0xFFFF
+            state.pool[index] = data & 0xFFFF
+            return Outcome("ok")
+
+        if name == "DEMAND":
+            state.demand[index] = data & 0x3FF
+            return Outcome("ok")
+
+        raise ModelError(f"write of {name} not modelled")
+
+    def switch_ctrl(self, state, bits, timing):
+        sizes = self.sizes
+        if bits not in (SWITCH_ARM, SWITCH_DISARM, SWITCH_COMMIT):
+            return Outcome("err")
+
+        if bits == SWITCH_COMMIT:
+            if state.phase != "idle":
+                return Outcome("err")
+            state.shadow_valid = True
+            return Outcome("ok")
+
+        if bits == SWITCH_DISARM:
+            if state.phase != "armed":
+                return Outcome("err")
+            commit = state.pending.commit
+            if timing.decide[0] - 1 <= commit <= timing.decide[1] + 1:
+                raise ModelError("DISARM decided next to the commit cycle")
+            state.events = [e for e in state.events if e[0] not in ("commit", "swap")]
+            state.pending = None
+            state.phase = "idle"
+            return Outcome("ok", effects=[("cancel",)])
+
+        first, last = timing.decide
+        in_time = {self.arm_in_time(state, first), self.arm_in_time(state, last)}
+        if len(in_time) > 1:
+            raise ModelError("arm decided on either side of its cut-off")
+        in_time = in_time.pop()
+        if not (state.shadow_valid and state.phase == "idle" and in_time):
+            if state.shadow_valid and state.phase == "idle":
+                state.int_status |= INT_SWITCH_MISSED
+                return Outcome("err", notes=["switch missed"])
+            return Outcome("err")
+
+        # Commit where the scheduler position reaches (F + 1, 0)
+        slot_index = first // SLOT_CYCLES
+        target = ((state.switch_frame + 1) % FRAME_MODULUS) * sizes.slots
+        distance = (target - self.sched_position(state, first)) % sizes.positions
+        commit_slot = slot_index + distance
+        if (last // SLOT_CYCLES) + (target - self.sched_position(state, last)) \
+                % sizes.positions != commit_slot:
+            raise ModelError("arm interval spans two commit slots")
+        lead = state.grant_lead + SCHED_AHEAD
+        commit = commit_slot * SLOT_CYCLES
+        swap = (commit_slot + lead + XBAR_READ_BEHIND) * SLOT_CYCLES
+        bank = state.shadow
+        switch = Switch(frame=state.switch_frame, bank=bank, commit=commit, swap=swap,
+                        first_slot=commit_slot + lead,
+                        calendar=state.banks[bank].copy())
+        state.phase = "armed"
+        state.pending = switch
+        state.events.append(("commit", commit))
+        state.events.append(("swap", swap))
+        return Outcome("ok", effects=[("switch", switch)],
+                       notes=[f"commit {commit} swap {swap}"])
+
+    def cal_access(self, state, data, busy):
+        sizes = self.sizes
+        row = data & 0x3FF
+        if row >= sizes.slots:
+            raise ModelError(f"calendar row {row} does not exist in this build")
+        if data & CAL_WRITE:
+            if data & CAL_ACTIVE or sizes.is_control(row) or busy:
+                return Outcome("err")
+            content = np.array(state.cal_data[:sizes.ports], dtype=np.int16)
+            state.banks[state.shadow][row] = content
+            state.shadow_valid = False
+            return Outcome("ok")
+        if data & CAL_ACTIVE:
+            if state.active is None:
+                return Outcome("err")
+            bank = state.active
+        else:
+            bank = state.shadow
+        state.cal_data[:sizes.ports] = [int(v) for v in state.banks[bank][row]]
+        return Outcome("ok")
+
+# ============================================================================
+# Receive ports
+# ============================================================================
+
+
+@dataclass
+class PortRun:
+    stored: dict
+    unknown: set
+    alarms: list
+    sync: list
+    accepted: int = 0
+    dropped: int = 0
+    crc_errors: int = 0
+
+
+def build_beats(sizes, epoch, port, delay, cells, good_payload):
+    """Valid beats of one link at the receive pins, in cycle order."""
+    cycles = []
+    good = []
+    owner = []
+    beat_index = []
+    for number, cell in cells:
+        first = cell.cycle + delay
+        gap = cell.gap_beat
+        for beat in range(sizes.beats):
+            cycles.append(first + beat + (1 if gap and beat >= gap else 0))
+            if beat == 0:
+                good.append(cell.err != "crc")
+            else:
+                good.append(bool(good_payload[number][beat - 1]))
+            owner.append(number)
+            beat_index.append(beat)
+    for junk in epoch.junk:
+        if junk.port != port:
+            continue
+        for beat in range(junk.count):
+            cycles.append(junk.cycle + delay + beat)
+            good.append(False)
+            owner.append(-1)
+            beat_index.append(beat)
+    order = sorted(range(len(cycles)), key=lambda i: cycles[i])
+    beats = [(cycles[i], good[i], owner[i], beat_index[i]) for i in order]
+    for before, after in zip(beats, beats[1:]):
+        if before[0] == after[0]:
+            raise ModelError(f"link {port}: two beats in cycle {after[0]}")
+    return beats
+
+
+def receive(sizes, cells, beats, modes, frames, end_cycle):
+    """Delineation, cell checks and deskew tags of one port.
+
+    modes lists (cycle, mode) changes with mode "off", "active" or "reset".
+    """
+    run = PortRun(stored={}, unknown=set(), alarms=[], sync=[])
+    resets = [cycle for cycle, mode in modes if mode == "reset"]
+    entries = [None] * DESKEW_CELLS
+    cleared = {}
+    written = []
+    state = "hunt"
+    since = 0
+    good_run = 0
+    bad_run = 0
+    mode = "off"
+    mode_index = 0
+    seen = False
+    track = None
+
+    for cycle, good, owner, beat in beats:
+        if cycle >= end_cycle:
+            break
+
+        # Port mode at this beat
+        while mode_index < len(modes) and modes[mode_index][0] <= cycle:
+            change_cycle, mode = modes[mode_index]
+            mode_index += 1
+            if mode == "reset":
+                entries = [None] * DESKEW_CELLS
+                if state == "sync":
+                    run.sync.append((change_cycle, False))
+                state = "hunt"
+                track = None
+            elif mode == "off" and seen:
+                raise ModelError("receive port disabled under traffic")
+        if mode != "active":
+            continue
+        seen = True
+
+        # Beats of the last stored cell
+        if track is not None:
+            number, last_cycle, remaining = track
+            if owner != number:
+                raise ModelError(f"port {cells[number].port}: cell sent in "
+                                 f"{cells[number].cycle} interleaved with other beats")
+            if cycle != last_cycle + 1:
+                cleared[number] = last_cycle + 2
+                track = None
+            else:
+                track = (number, cycle, remaining - 1) if remaining > 1 else None
+
+        # Delineation
+        if state == "hunt":
+            if good:
+                state = "presync"
+                good_run = 1
+                since = 0
+            continue
+        since += 1
+        if since < sizes.beats:
+            continue
+        since = 0
+        check = cycle + 1
+        if state == "presync":
+            if not good:
+                state = "hunt"
+                continue
+            good_run += 1
+            if good_run < GOOD_TO_SYNC:
+                continue
+            state = "sync"
+            bad_run = 0
+            run.sync.append((check, True))
+        elif good:
+            bad_run = 0
+        else:
+            run.crc_errors += 1
+            bad_run += 1
+            if bad_run == BAD_TO_HUNT:
+                state = "hunt"
+                run.alarms.append((STATUS_LOSS, check))
+                run.sync.append((check, False))
+            continue
+
+        # Cell checks
+        if owner < 0 or beat != 0:
+            raise ModelError(f"delineation locked on a payload beat in cycle {cycle}")
+        cell = cells[owner]
+        run.accepted += 1
+        if cell.type not in (TYPE_TDM, TYPE_BE):
+            if cell.type != TYPE_IDLE:
+                run.dropped += 1
+            continue
+        stamp = ((cell.frame & 0xFFFF) * sizes.slots
+                 + (cell.slot & (sizes.slots - 1))) % sizes.positions
+        behind = half_range(frames.position(cycle) - stamp, sizes.positions)
+        offset = behind * SLOT_CYCLES + cycle % SLOT_CYCLES - WINDOW_OFFSET
+        if offset < 0 or offset > SKEW_MAX:
+            bit = STATUS_SKEW_EARLY if offset < 0 else STATUS_SKEW_LATE
+            run.alarms.append((bit, check))
+            run.dropped += 1
+            continue
+        target = cycle // SLOT_CYCLES - behind
+        entry = target % DESKEW_CELLS
+        holder = entries[entry]
+        if holder is not None and cleared.get(holder[1], check + 1) <= check:
+            holder = None
+        if holder is not None and holder[0] == stamp:
+            run.dropped += 1
+            continue
+        entries[entry] = (stamp, owner)
+        written.append((target, owner, check))
+        track = (owner, cycle, sizes.beats - 1)
+
+    # Tag read of every stored cell
+    for target, owner, check in written:
+        read = target * SLOT_CYCLES + TAG_READ_CYCLE
+        if owner in cleared:
+            if cleared[owner] > read:
+                raise ModelError(f"gap of slot {target} seen after its tag read")
+            continue
+        present = True
+        known = True
+        for reset in resets:
+            if reset < check:
+                continue
+            if reset <= read - 2:
+                present = False
+            elif reset <= read + 1:
+                known = False
+        if not known:
+            run.unknown.add(target)
+        elif present:
+            if target in run.stored:
+                raise ModelError(f"two cells stored for slot {target}")
+            run.stored[target] = owner
+    return run
+
+
+def merge_runs(runs):
+    """Presence per slot over every realisation: owner, or None if unknown."""
+    targets = set()
+    for run in runs:
+        targets.update(run.stored)
+        targets.update(run.unknown)
+    present = {}
+    unknown = set()
+    for target in targets:
+        seen = {("?" if target in run.unknown else run.stored.get(target))
+                for run in runs}
+        if len(seen) == 1 and "?" not in seen:
+            owner = seen.pop()
+            if owner is not None:
+                present[target] = owner
+        else:
+            unknown.add(target)
+    return present, unknown
+
+# ============================================================================
+# Epoch
+# ============================================================================
+
+
+@dataclass
+class Record:
+    cycle: int
+    port: int
+    text: str
+    kind: str
+
+
+@dataclass
+class EpochResult:
+    records: list
+    notes: list
+    counts: dict
+
+
+class EpochModel:
+    def __init__(self, sizes, epoch, build):
+        self.sizes = sizes
+        self.epoch = epoch
+        self.build = build
+        self.frames = FrameNumbers(sizes)
+        self.registers = RegisterModel(sizes, build, self.frames)
+        self.notes = []
+        self.deferred = []
+
+    # ------------------------------------------------------------------------
+    # APB driver
+    # ------------------------------------------------------------------------
+
+    def drive(self):
+        epoch = self.epoch
+        done = (-1, -1)
+        segment = []
+        for op in epoch.ops + [None]:
+            if isinstance(op, Access):
+                segment.append(op)
+                continue
+            timings, done = plan_segment(segment, done, epoch.end_cycle)
+            for access, timing in zip(segment, timings):
+                self.access(access, timing)
+            segment = []
+            if isinstance(op, IrqWait):
+                done = self.irq_wait(op, done)
+
+    def access(self, op, timing):
+        outcome = self.registers.run(op, timing)
+        op.resp = outcome.resp
+        op.value = outcome.value & op.mask if not op.write else 0
+        op.notes = list(outcome.notes)
+        if timing.assumed:
+            op.notes.append("start relies on the access allowance")
+        if op.expect is not None and op.expect != outcome.resp:
+            raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: case expects "
+                             f"{op.expect}, model gives {outcome.resp}")
+        if not op.write:
+            if outcome.deferred is not None:
+                self.deferred.append((op, timing, outcome))
+            elif op.mask & ~outcome.known & 0xFFFFFFFF:
+                raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: bits "
+                                 f"{op.mask & ~outcome.known:#x} are not decided")
+        op.timing = timing
+
+    def irq_wait(self, op, done):
+        state = self.registers.state
+        if state.int_enable & INT_PORT_ALARM:
+            raise ModelError("irqwait with PORT_ALARM enabled is not modelled")
+        if state.int_status & state.int_enable:
+            op.start = (done[0] + 1, done[1] + 1)
+            return done
+        if not state.int_enable & INT_SWITCH_DONE:
+            raise ModelError("irqwait with no interrupt that can rise")
+        swaps = sorted(e[1] for e in state.events if e[0] == "swap")
+        if not swaps:
+            raise ModelError("irqwait with no switch pending")
+        swap = swaps[0]
+        if swap + 3 > op.limit:
+            raise ModelError(f"irq rises after the limit {op.limit}")
+        first = max(done[0] + 1, swap + 2)
+        last = max(done[1] + 1, swap + 4)
+        op.start = (first, last)
+        return (first - 1, last - 1)
+
+    # ------------------------------------------------------------------------
+    # Port modes from the register writes
+    # ------------------------------------------------------------------------
+
+    def port_modes(self):
+        ports = self.sizes.ports
+        receive_modes = [[] for _ in range(ports)]
+        transmit = [[] for _ in range(ports)]
+        last_mode = ["off"] * ports
+        last_on = [False] * ports
+        for interval, ctrl, port_ctrl in self.registers.enables:
+            for port in range(ports):
+                bits = port_ctrl[port]
+                if bits & PORT_RESET:
+                    mode = "reset"
+                elif ctrl & CTRL_ENABLE and bits & PORT_RX_EN:
+                    mode = "active"
+                else:
+                    mode = "off"
+                on = bool(ctrl & CTRL_ENABLE and bits & PORT_TX_EN
+                          and not bits & PORT_RESET)
+                if mode != last_mode[port]:
+                    receive_modes[port].append((interval[0], interval[1], mode,
+                                                last_mode[port]))
+                    last_mode[port] = mode
+                if on != last_on[port]:
+                    transmit[port].append((interval[0], interval[1], on))
+                    last_on[port] = on
+        return receive_modes, transmit
+
+    # ------------------------------------------------------------------------
+    # Receive side
+    # ------------------------------------------------------------------------
+
+    def receive_all(self, receive_modes):
+        sizes = self.sizes
+        epoch = self.epoch
+        self.port_cells = []
+        self.presence = []
+        self.unknown = []
+        self.runs = []
+        for port in range(sizes.ports):
+            cells = [c for c in epoch.cells if c.port == port]
+            self.port_cells.append(cells)
+            good = payload_beat_good(cells, sizes.beats)
+            numbered = list(enumerate(cells))
+            beats = build_beats(sizes, epoch, port, epoch.links.get(port, 0),
+                                numbered, good)
+            events = receive_modes[port]
+            base = [(lo, mode) for lo, _hi, mode, _before in events]
+            runs = [receive(sizes, cells, beats, base, self.frames, epoch.end_cycle)]
+            beat_cycles = np.array([b[0] for b in beats], dtype=np.int64)
+            for index, (lo, hi, mode, before) in enumerate(events):
+                busy = np.any((beat_cycles >= lo - 2) & (beat_cycles <= hi + 2))
+                if not (busy or "reset" in (mode, before)):
+                    continue
+                floor = base[index - 1][0] + 1 if index else 0
+                ceiling = base[index + 1][0] - 1 if index + 1 < len(base) else hi + 1
+                if hi + 1 >= ceiling and index + 1 < len(base):
+                    raise ModelError(f"port {port}: mode changes too close together")
+                for realised in range(max(lo - 1, floor), min(hi + 1, ceiling) + 1):
+                    modes = list(base)
+                    modes[index] = (realised, mode)
+                    runs.append(receive(sizes, cells, beats, modes, self.frames,
+                                        epoch.end_cycle))
+            present, unknown = merge_runs(runs)
+            self.presence.append(present)
+            self.unknown.append(unknown)
+            self.runs.append(runs)
+
+    # ------------------------------------------------------------------------
+    # Status reads that depend on the receive side
+    # ------------------------------------------------------------------------
+
+    def status_bits(self, port, sample, clear_count):
+        """Possible values of each PORT_STATUS bit over the sample interval."""
+        first, last = sample
+        clears = [c for c in self.registers.status_clears[:clear_count]
+                  if c[0] == port]
+        values = {}
+        for run in self.runs[port]:
+            seen = set()
+            state = False
+            for cycle, value in run.sync:
+                if cycle + 1 <= first - 1:
+                    state = value
+                elif cycle - 1 <= last + 1:
+                    seen.add(value)
+            seen.add(state)
+            values.setdefault(STATUS_SYNC, set()).update(seen)
+            for bit in ALARMS:
+                last_clear = None
+                for _port, bits, interval in clears:
+                    if bits & bit:
+                        last_clear = interval
+                clear_lo, clear_hi = last_clear if last_clear else (-10, -10)
+                events = [cycle for b, cycle in run.alarms if b == bit]
+                certain = any(clear_hi < e and e + 1 < first for e in events)
+                possible = any(clear_lo - 1 <= e <= last + 1 for e in events)
+                values.setdefault(bit, set()).update(
+                    {True} if certain else ({False, True} if possible else {False}))
+        return values
+
+    def resolve(self):
+        ports = self.sizes.ports
+        for op, timing, outcome in self.deferred:
+            value = outcome.value
+            known = 0xFFFFFFFF
+            if outcome.deferred[0] == "port_status":
+                _kind, port, clear_count = outcome.deferred
+                for bit, seen in self.status_bits(port, timing.sample,
+                                                  clear_count).items():
+                    if seen == {True}:
+                        value |= bit
+                    elif len(seen) > 1:
+                        known &= ~bit
+            else:
+                clear_count = len(self.registers.status_clears)
+                certain = False
+                possible = False
+                for port in range(ports):
+                    bits = self.status_bits(port, timing.sample, clear_count)
+                    for bit in ALARMS:
+                        certain |= bits[bit] == {True}
+                        possible |= True in bits[bit]
+                if certain:
+                    value |= INT_PORT_ALARM
+                elif possible:
+                    known &= ~INT_PORT_ALARM
+            if op.mask & ~known & 0xFFFFFFFF:
+                raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: bits "
+                                 f"{op.mask & ~known:#x} are not decided")
+            op.value = value & op.mask
+
+    # ------------------------------------------------------------------------
+    # Crossbar and transmit side
+    # ------------------------------------------------------------------------
+
+    def transmit(self, transmit_modes):
+        sizes = self.sizes
+        build = self.build
+        epoch = self.epoch
+        switches = sorted(self.registers.switches, key=lambda s: s.first_slot)
+        records = []
+        counts = {"data": 0, "idle": 0, "off": 0, "any": 0}
+        windows = sorted(epoch.windows)
+        for first, last in windows:
+            if last + SLOT_CYCLES > epoch.end_cycle:
+                raise ModelError(f"window {first}..{last} runs past the epoch end")
+        slots = sorted({d for first, last in windows
+                        for d in range(-(-first // SLOT_CYCLES), last // SLOT_CYCLES + 1)})
+        for departure in slots:
+            start = departure * SLOT_CYCLES
+            source = departure - XBAR_DELAY_SLOTS
+            slot = departure % sizes.slots
+            frame = None
+            flags = FLAG_CV | (FLAG_FS if slot == 0 else 0)
+            refresh_port = 0
+            if build["scheduler_built"]:
+                flags |= FLAG_GR
+                refresh_port = slot % sizes.ports
+            calendar = None
+            for switch in switches:
+                if switch.first_slot <= source:
+                    calendar = switch.calendar
+            row = source % sizes.slots
+            for port in range(sizes.ports):
+                on = self.transmit_state(transmit_modes[port], start - 1)
+                if on is False:
+                    records.append(Record(start, port, f"off {port} {start}", "off"))
+                    continue
+                if on is None or source < 0:
+                    records.append(Record(start, port, f"any {port} {start}", "any"))
+                    continue
+                cell = None
+                unknown = False
+                if calendar is not None and not sizes.is_control(row):
+                    entry = int(calendar[row, port])
+                    if entry < 0:
+                        unknown = True
+                    elif entry & 0x80:
+                        select = entry & 0x1F
+                        if select >= sizes.ports:
+                            raise ModelError(f"row {row} selects input {select}")
+                        if source in self.unknown[select]:
+                            unknown = True
+                        elif source in self.presence[select]:
+                            candidate = self.port_cells[select][self.presence[select][source]]
+                            if candidate.type == TYPE_TDM:
+                                cell = candidate
+                if unknown:
+                    records.append(Record(start, port, f"any {port} {start}", "any"))
+                    continue
+                if frame is None:
+                    frame = self.frames.frame(departure)
+                # No grant exists, so the credit field and lead stay at zero
+                tail = f"{refresh_port} 0 0 0"
+                if cell is None:
+                    text = (f"tx {port} {start} idle {TYPE_IDLE} {flags} 0x000000 "
+                            f"{frame} {slot} {tail} - - - -")
+                    records.append(Record(start, port, text, "idle"))
+                else:
+                    text = (f"tx {port} {start} data {TYPE_TDM} {flags} "
+                            f"{cell.tag:#08x} {frame} {slot} {tail} {cell.port} "
+                            f"{cell.frame} {cell.slot} {cell.tag:#08x}")
+                    records.append(Record(start, port, text, "data"))
+        for record in records:
+            counts[record.kind] += 1
+        return records, counts
+
+    @staticmethod
+    def transmit_state(events, cycle):
+        on = False
+        for lo, hi, value in events:
+            if cycle >= hi:
+                on = value
+            elif cycle >= lo:
+                return None
+            else:
+                break
+        return on
+
+    # ------------------------------------------------------------------------
+    # Whole epoch
+    # ------------------------------------------------------------------------
+
+    def run(self):
+        if self.build["scheduler_built"]:
+            for cell in self.epoch.cells:
+                if cell.flags & (FLAG_RV | FLAG_CV):
+                    raise ModelError("request and credit updates are not modelled")
+        self.drive()
+        receive_modes, transmit_modes = self.port_modes()
+        self.receive_all(receive_modes)
+        self.resolve()
+        records, counts = self.transmit(transmit_modes)
+        for op in self.epoch.ops:
+            if isinstance(op, Access) and any("allowance" in n for n in op.notes):
+                self.notes.append(f"exact access at {op.cycle} ({op.label}) relies on "
+                                  f"the access allowance")
+        return EpochResult(records=records, notes=self.notes, counts=counts)
+
+
+def run_scenario(scenario, build=None):
+    if build is None:
+        build = {"scheduler_built": scheduler_built,
+                 "engine_built": engine_built,
+                 "counters_built": counters_built}
+    return [EpochModel(scenario.sizes, epoch, build).run()
+            for epoch in scenario.epochs]
+
+# ============================================================================
+# Test files
+# ============================================================================
+
+
+def _config_line(sizes):
+    return f"config {sizes.ports} {sizes.beats} {sizes.slots} {sizes.control}"
+
+
+def write_stim(path, scenario):
+    sizes = scenario.sizes
+    lines = [_config_line(sizes)]
+    for epoch in scenario.epochs:
+        lines.append(f"epoch {epoch.reset_cycles} {epoch.end_cycle}")
+        for port in range(sizes.ports):
+            lines.append(f"link {port} {epoch.links.get(port, 0)}")
+        for op in epoch.ops:
+            if isinstance(op, IrqWait):
+                if op.label:
+                    lines.append(f"# {op.label}")
+                lines.append(f"irqwait {op.limit}")
+                continue
+            if op.label:
+                lines.append(f"# {op.label}")
+            for note in op.notes:
+                lines.append(f"# {note}")
+            direction = "W" if op.write else "R"
+            data = op.data if op.write else op.value
+            mask = 0xFFFFFFFF if op.write else op.mask
+            text = (f"apb {op.cycle} {direction} {op.addr:#06x} {data:#010x} "
+                    f"{mask:#010x} {op.resp}")
+            lines.append(text + (" exact" if op.exact else ""))
+        for cell in sorted(epoch.cells, key=lambda c: (c.cycle, c.port)):
+            lines.append(f"cell {cell.port} {cell.cycle} {cell.type} {cell.flags} "
+                         f"{cell.tag:#08x} {cell.frame} {cell.slot} {cell.rport} "
+                         f"{cell.count} {cell.credit} {cell.err}")
+        for junk in epoch.junk:
+            lines.append(f"junk {junk.port} {junk.cycle} {junk.count} {junk.seed}")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def write_exp(path, scenario, results):
+    lines = [_config_line(scenario.sizes)]
+    for epoch, result in zip(scenario.epochs, results):
+        lines.append("epoch")
+        for first, last in sorted(epoch.windows):
+            lines.append(f"window {first} {last}")
+        for record in sorted(result.records, key=lambda r: (r.cycle, r.port)):
+            lines.append(record.text)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+# ============================================================================
+# Self-test
+# ============================================================================
+
+
+def selftest():
+    failures = []
+    if crc16(b"123456789") != 0x29B1:
+        failures.append("CRC-16 check value")
+    head = header_bytes(TYPE_TDM, FLAG_CV, 0x123456, 7, 9)
+    if crc16(head[:14]) != head[14] << 8 | head[15]:
+        failures.append("header CRC placement")
+    words = payload_words(3, 5, 7, 11, 8)
+    array = payload_words_array([payload_seed(3, 5, 7, 11)], 0, 8)[0]
+    if [int(w) for w in array] != words:
+        failures.append("payload words, scalar against array")
+    rows = np.array([list(head[:14])], dtype=np.uint8)
+    if int(crc16_rows(rows)[0]) != crc16(head[:14]):
+        failures.append("CRC rows")
+    sizes = SIZES["full"]
+    if half_range(5 - (sizes.positions - 3), sizes.positions) != 8:
+        failures.append("position wrap")
+    for failure in failures:
+        print(f"selftest: {failure} FAILED")
+    print(f"selftest: {5 - len(failures)} of 5 passed")
+    return 1 if failures else 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Datapath reference model checks.")
+    parser.add_argument("--selftest", action="store_true")
+    args = parser.parse_args(argv)
+    if args.selftest:
+        return selftest()
+    parser.print_help()
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
