@@ -9,13 +9,6 @@ interface eo_cal_host_if #(
 );
   import eo_pkg::*;
 
-  typedef enum logic [1:0] {
-    CTRL_ARM          = 2'd0,
-    CTRL_DISARM       = 2'd1,
-    CTRL_COMMIT_VALID = 2'd2,
-    CTRL_SWITCH_FRAME = 2'd3
-  } ctrl_op_e;
-
   // Row access
   logic                          req;
   logic                          write;

@@ -117,6 +117,27 @@ package eo_pkg;
     logic [PORT_W-1:0] select;
   } cal_entry_t;
 
+  // Calendar switchover operation on the register side
+  typedef enum logic [1:0] {
+    CTRL_ARM          = 2'd0,
+    CTRL_DISARM       = 2'd1,
+    CTRL_COMMIT_VALID = 2'd2,
+    CTRL_SWITCH_FRAME = 2'd3
+  } ctrl_op_e;
+
+  // ==========================================================================
+  // Receive delineation
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    RX_HUNT    = 2'd0,
+    RX_PRESYNC = 2'd1,
+    RX_SYNC    = 2'd2
+  } rx_state_e;
+
+  localparam int RX_SYNC_HEADERS = 6;
+  localparam int RX_LOSS_HEADERS = 7;
+
   // ==========================================================================
   // CRC-16-CCITT
   // ==========================================================================
