@@ -1,0 +1,50 @@
+// ----------------------------------------------------------------------------
+// eo_tx_bank.sv : transmit ports of the element
+// ----------------------------------------------------------------------------
+
+module eo_tx_bank #(
+    parameter int PORTS = eo_pkg::NUM_PORTS,
+    parameter int BEATS = eo_pkg::BEATS_PER_CELL,
+    parameter int SLOTS = eo_pkg::SLOTS_PER_FRAME
+) (
+    input logic clk,
+    input logic rst_n,
+
+    eo_timer_if.sink     timer,
+    eo_port_ctrl_if.unit port_ctrl,
+    eo_xbar_tx_if.tx     switched,
+    eo_grant_tx_if.tx    grants,
+    eo_event_if.tx       events,
+
+    output logic [PORTS-1:0]                     tx_valid,
+    output logic [PORTS-1:0][eo_pkg::DATA_W-1:0] tx_data
+);
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    eo_tx_port #(
+        .BEATS(BEATS),
+        .SLOTS(SLOTS)
+    ) u_port (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .timer_cycle  (timer.cycle),
+        .timer_slot   (timer.slot),
+        .timer_frame  (timer.frame),
+        .tx_active    (port_ctrl.tx_active[port]),
+        .cell_first   (switched.first[port]),
+        .cell_kind    (switched.kind[port]),
+        .cell_data    (switched.data[port]),
+        .grant_strobe (grants.strobe),
+        .grant_new    (grants.grant[port]),
+        .grant_refresh(grants.refresh[port]),
+        .grant_port   (grants.port[port]),
+        .grant_count  (grants.count[port]),
+        .grant_lead   (grants.lead[port]),
+        .tx_valid     (tx_valid[port]),
+        .tx_data      (tx_data[port]),
+        .sent_data    (events.tx_data[port]),
+        .sent_idle    (events.tx_idle[port])
+    );
+  end
+
+endmodule
