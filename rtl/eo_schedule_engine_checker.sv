@@ -1,0 +1,201 @@
+// ----------------------------------------------------------------------------
+// eo_schedule_engine_checker.sv : schedule engine handshake and matching checks
+// ----------------------------------------------------------------------------
+
+module eo_schedule_engine_checker #(
+    parameter  int PORTS    = eo_pkg::NUM_PORTS,
+    parameter  int CAPACITY = eo_pkg::DATA_SLOTS,
+    localparam int ROW_W    = $clog2(PORTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Host
+    input logic req,
+    input logic ack,
+    input logic error,
+    input logic start,
+    input logic abort,
+    input logic busy,
+    input logic done,
+    input logic done_event,
+    input logic demand_error_event,
+    input logic internal_error_event,
+
+    // Permutation stream
+    input logic                                              perm_valid,
+    input logic                                              perm_ready,
+    input logic [eo_pkg::DEMAND_W-1:0]                       perm_weight,
+    input logic [           PORTS-1:0][  eo_pkg::PORT_W-1:0] perm_select,
+    input logic [           PORTS-1:0][eo_pkg::DEMAND_W-1:0] perm_count,
+
+    // Decomposition state
+    input logic                                   picking,
+    input logic [           PORTS-1:0][PORTS-1:0] support,
+    input logic [           PORTS-1:0][ROW_W-1:0] match_row,
+    input logic [           PORTS-1:0]            match_valid,
+    input logic [eo_pkg::DEMAND_W-1:0]            total,
+    input logic [                31:0]            perm_total
+);
+  import eo_pkg::*;
+
+  localparam int PERM_BOUND = PORTS * PORTS - PORTS + 1;
+
+  // ==========================================================================
+  // Matching shape
+  // ==========================================================================
+
+  logic perm_is_permutation;
+  logic perm_in_support;
+  logic matching_injective;
+  logic matching_in_support;
+  logic counts_in_weight;
+
+  always_comb begin
+    perm_is_permutation = 1'b1;
+    perm_in_support     = 1'b1;
+    matching_injective  = 1'b1;
+    matching_in_support = 1'b1;
+    counts_in_weight    = 1'b1;
+    for (int row = 0; row < PORTS; row++) begin
+      logic [PORTS-1:0] selected;
+      logic [PORTS-1:0] held;
+      for (int column = 0; column < PORTS; column++) begin
+        selected[column] = perm_select[column] == PORT_W'(row);
+        held[column]     = match_valid[column] && match_row[column] == ROW_W'(row);
+      end
+      // Written out because the formal front end takes no $onehot
+      if (selected == '0 || (selected & (selected - 1'b1)) != '0) perm_is_permutation = 1'b0;
+      if ((held & (held - 1'b1)) != '0) matching_injective = 1'b0;
+    end
+    for (int column = 0; column < PORTS; column++) begin
+      if ((PORT_W + 1)'(perm_select[column]) >= (PORT_W + 1)'(PORTS) ||
+          !support[ROW_W'(perm_select[column])][column]) begin
+        perm_in_support = 1'b0;
+      end
+      if (match_valid[column] && !support[match_row[column]][column]) matching_in_support = 1'b0;
+      if (perm_count[column] > perm_weight) counts_in_weight = 1'b0;
+    end
+  end
+
+  // Permutations since the last start
+  logic emitted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) emitted_q <= 1'b0;
+    else if (perm_valid && perm_ready) emitted_q <= 1'b1;
+  end
+
+`ifndef FORMAL
+
+  // ==========================================================================
+  // Host handshake
+  // ==========================================================================
+
+  a_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |=> !ack);
+
+  a_ack_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> ack);
+
+  a_refused_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) req && !ack && busy |=> error);
+
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> busy);
+
+  a_done_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) done_event |-> done && !busy);
+
+  a_no_internal_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !internal_error_event);
+
+  a_demand_error_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) demand_error_event |-> !emitted_q);
+
+  // ==========================================================================
+  // Permutation stream
+  // ==========================================================================
+
+  a_perm_is_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> perm_is_permutation);
+
+  a_perm_in_support :
+  assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> perm_in_support);
+
+  a_weight_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perm_valid |-> perm_weight != '0 && perm_weight <= DEMAND_W'(CAPACITY) - total);
+
+  a_counts_in_weight :
+  assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> counts_in_weight);
+
+  a_perm_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perm_valid && !perm_ready && !abort |=>
+      perm_valid && $stable(
+      perm_weight
+  ) && $stable(
+      perm_select
+  ) && $stable(
+      perm_count
+  ));
+
+  a_perm_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> perm_total < 32'(PERM_BOUND));
+
+  a_matching_between_augments :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      picking |-> matching_injective && matching_in_support);
+
+`else
+
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && perm_valid) begin
+      assert (perm_is_permutation && perm_in_support);
+      assert (perm_total < 32'(PERM_BOUND));
+    end
+    if (rst_n) assert (perm_total <= 32'(PERM_BOUND));
+  end
+
+`endif
+
+endmodule
+
+`ifndef SYNTHESIS
+bind eo_schedule_engine eo_schedule_engine_checker #(
+    .PORTS   (PORTS),
+    .CAPACITY(CAPACITY)
+) u_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .req                 (host.req),
+    .ack                 (host.ack),
+    .error               (host.error),
+    .start               (host.start),
+    .abort               (host.abort),
+    .busy                (host.busy),
+    .done                (host.done),
+    .done_event          (host.done_event),
+    .demand_error_event  (host.demand_error_event),
+    .internal_error_event(host.internal_error_event),
+    .perm_valid          (perm.valid),
+    .perm_ready          (perm.ready),
+    .perm_weight         (perm.weight),
+    .perm_select         (perm.select),
+    .perm_count          (perm.count),
+    .picking             (state_q == STATE_PICK),
+    .support             (support_q),
+    .match_row           (match_row_q),
+    .match_valid         (match_valid_q),
+    .total               (total_q),
+    .perm_total          (32'(perm_count_q))
+);
+`endif
