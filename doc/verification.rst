@@ -369,3 +369,162 @@ The following points are not covered by these cases:
   specified then.
 * Reads of fields wider than their register (SWITCH_FRAME above bit 15,
   CAL_DATA bits 6:5) expect zero in the unused bits.
+
+8 Schedule Engine Testbench
+===========================
+
+8.1 Harness
+-----------
+
+The schedule unit has a testbench of its own (``dv/tb/engine/eo_engine_tb.sv``).
+It instantiates ``eo_schedule_unit``, ``eo_calendar_store`` and
+``eo_frame_timer`` and plays the register block on the engine host and
+calendar host interfaces. GRANT_LEAD is held at 16 and the engine busy input
+of the calendar store follows the busy output of the unit. Expected values
+come only from the vector files of the Schedule Engine Algorithm
+specification, section 7.
+
+The model writes production vectors only. At the proof size (4 ports, 16
+slots, a control slot every 8) ``dv/tb/engine/eo_engine_proof_vectors.py``
+calls the check, stuffing, decomposition and spreader functions of the model
+at that size and writes the files in the production layout, with the unused
+ports left zero.
+
+8.2 Run Checks
+--------------
+
+A run writes every demand entry through the demand window, reads every entry
+back, pulses start and waits for busy to fall. A run that stays busy for
+8,000,000 cycles fails. Every write taken on the spreader interface is
+recorded, and after the run every data row of the shadow is read back through
+the row access of the calendar store. The checks of every run are listed in
+the following table.
+
+================= ==========================================================
+Check             Rule
+================= ==========================================================
+Demand            Every entry reads back as written, before start and after
+                  the run
+Busy              High in the cycle after start, low from the cycle after
+                  the last shadow write until the next start
+Shadow writes     Every data row written exactly once with the row of the
+                  calendar file, no control row and no write while idle
+Shadow read-back  Every data row equal to the calendar file bit for bit
+Status            DONE, DEMAND_ERROR, INTERNAL_ERROR and ERROR_INDEX as in
+                  the summary file, with exactly one event of that kind
+PERM_COUNT        Equal to the summary after a completed run, unchanged from
+                  the last completed run after a demand error
+ENGINE_CYCLES     Within 2 cycles of the count from the start to the last
+                  write taken, which the testbench measures on its own
+Target 2          At most 994 permutations and at most 4,000,000 cycles by
+                  either count
+Busy refusals     A demand write and a demand read 3 and 43 cycles after the
+                  start are refused. The write carries a changed value, so
+                  an accepted write would also show in the read-back
+================= ==========================================================
+
+Control rows are not compared, because nothing writes them and RAM contents
+are not reset.
+
+8.3 Special Cases
+-----------------
+
+A demand error run is preceded by a completed run of another case. It must
+write nothing, and the shadow read back afterwards must equal the calendar of
+the earlier run.
+
+With the arm probe (DR-4), SWITCH_FRAME is first set 1,000 frames ahead and an
+arm is issued every other cycle while the unit is busy. Every one must be
+refused and SHADOW_VALID must stay low. After completion an arm must be
+accepted. When SHADOW_VALID is still low four cycles after completion, the
+testbench issues COMMIT_VALID first, as the register block would, and the log
+records which of the two happened. The switch is then disarmed.
+
+With aborts, a completed run gives the cycles of the first and the last
+shadow write. Aborts then follow at seeded points, every second one before
+the first write and the others between the first write and four cycles
+before the last. After each abort busy must fall within 100,000 cycles, no
+row may be written twice, no write may follow the fall of busy, and neither
+a done event nor SHADOW_VALID may appear. A completed run then restarts from
+the same demand and is checked in full.
+
+8.4 Runs
+--------
+
+``make engine-test`` runs every case in the following table and prints the
+largest permutation count and cycle count of the random seeds as a
+``target2`` line. It then prints ``N passed, N failed`` and fails on any
+failure.
+
+====================== ======= =========================== =======================
+Run                    Size    Vectors                     Options
+====================== ======= =========================== =======================
+``seed1`` to 10        full    Random full demand          Spacing measured
+``zero``               full    Directed case
+``single_perm``        full    Directed case               Arm probe, 6 aborts
+``full_port``          full    Directed case               Spacing measured
+``row_over``           full    Directed case               After ``full_port``
+``column_over``        full    Directed case               After ``single_perm``
+``seed3_abort``        full    Random full demand, seed 3  Arm probe, 4 aborts
+``proof_seed1`` to 4   proof   Random full demand          Arm probe, 2 aborts
+``proof_row_over``     proof   Row 2 sums to 15            After ``proof_seed1``
+``proof_column_over``  proof   Column 3 sums to 15         After ``proof_seed2``
+====================== ======= =========================== =======================
+
+Four more runs plant one fault in a copy of good vectors
+(``dv/tb/engine/eo_engine_corrupt.py``) and pass only when the testbench
+fails with the matching error. They show that the comparisons can fail, and
+are listed in the following table.
+
+====================== ============================== ==========================
+Run                    Fault                          Error expected
+====================== ============================== ==========================
+``fault_reserved_bit`` Reserved bit of output 0 in    Shadow row 633 differs
+                       row 633 flipped (seed 1)
+``fault_select_bit``   Select bit 0 of output 0 in    Write to row 633 differs
+                       row 633 flipped (seed 2)
+``fault_perm_count``   perm_count one higher, with a  perm_count differs
+                       matching extra stream line
+``fault_error_index``  error_index 18 for             error_index differs
+                       ``row_over``
+====================== ============================== ==========================
+
+8.5 Slot Spacing
+----------------
+
+``make engine-spacing`` runs seeds 1 to 200 through the RTL with the calendar
+compared bit for bit, so the spacing figure of the model applies to the RTL.
+The testbench also measures every connection on the rows it read back, with
+the gap rule of the Schedule Engine Algorithm specification, section 8.2. It
+prints every miss, and the target prints the misses per input and the share
+of connections without a miss. The target fails below 95 %. A seed takes
+about 0.3 s of simulation and 0.5 s of model time, so the 200 seeds take
+under three minutes on one core and under a minute with ``make -j8``.
+
+8.6 Results
+-----------
+
+The results measured on the RTL are given in the following table.
+
+========================= ==================================================
+Measure                   Result
+========================= ==================================================
+``engine-test``           26 passed, 0 failed
+Target 2 (seeds 1-10)     623 permutations and 15,304 cycles at most
+``engine-spacing``        200 calendars equal to the model
+Target 3 (seeds 1-200)    189,128 of 204,800 connections without a miss
+                          (92.348 %), so target 3 is not met
+========================= ==================================================
+
+8.7 Limits
+----------
+
+The following points are not covered by this testbench:
+
+* No demand leads to an internal error after a correct stuffing, so
+  INTERNAL_ERROR is only checked to stay clear.
+* The permutation stream inside the unit is not observed. A wrong stream
+  shows only through the calendar rows it produces.
+* ENGINE_CYCLES is compared within 2 cycles, because the specification does
+  not fix whether the start cycle and the last write cycle are counted.
+* A start while busy is not tested, because the registers refuse it.

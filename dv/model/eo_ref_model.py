@@ -17,8 +17,8 @@ import numpy as np
 # registers read as an idle engine, the ring stays empty and no grant is sent.
 
 scheduler_built = False
-engine_built = False
-counters_built = False
+engine_built = True
+counters_built = True
 
 # ============================================================================
 # Constants
@@ -666,12 +666,20 @@ class RegisterModel:
             return Outcome("err", 0)
         name, index = where
 
-        if name == "DEMAND" and not build["engine_built"]:
-            return Outcome("err", 0)
+        if name == "DEMAND":
+            if not build["engine_built"]:
+                return Outcome("err", 0)
+            if op.write:
+                state.demand[index] = op.data & 0x3FF
+                return Outcome("ok")
+            if index in state.demand:
+                return Outcome("ok", state.demand[index])
+            return Outcome("ok", 0, known=0)
         if name == "COUNTER":
             if not build["counters_built"]:
                 return Outcome("err", 0)
-            raise ModelError("counter values are not modelled")
+            # Event counts are not modelled, so only the response is checked
+            return Outcome("ok", 0, known=0)
 
         if not op.write:
             return self.read(state, name, index, timing)

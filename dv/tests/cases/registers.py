@@ -54,17 +54,16 @@ def build(b):
         b.write(address, 0xFFFFFFFF, expect="err", label="read-only" if address == REG_ID else "")
     b.read(REG_ID, value=ID_VALUE)
 
-    # Units that are not built yet
-    b.write(REG_ENGINE_CTRL, 1, expect="err", label="engine start")
+    # Engine and counters (an engine run is covered by its own testbench)
     b.write(REG_ENGINE_CTRL, 2, expect="ok", label="engine abort while idle")
     b.read(REG_ENGINE_STATUS, value=0)
     for index in (0, 33, 32 * sizes.ports - 1):
-        b.write(REG_DEMAND + 4 * index, 5, expect="err")
-        b.read(REG_DEMAND + 4 * index, value=0, expect="err")
+        b.write(REG_DEMAND + 4 * index, 5 + index % 7)
+        b.read(REG_DEMAND + 4 * index, value=5 + index % 7)
     for port, counter in ((0, 0), (1, 8), (last_port, 4)):
         address = REG_COUNTER + 64 * port + 4 * counter
-        b.read(address, value=0, expect="err")
-        b.write(address, 0, expect="err")
+        b.read(address, mask=0, value=0)
+        b.write(address, 0)
 
     # Fields and plain read-back
     b.write(REG_SWITCH_FRAME, 0x00012345, label="field width")

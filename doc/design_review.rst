@@ -1,0 +1,59 @@
+==================================
+Euphonia-OTN Design Review Record
+==================================
+
+1 Findings
+==========
+
+The architecture was reviewed against the requirements before design work,
+and a second set of cases was worked through it later. Every finding below is
+a concrete case that broke the plan. The fix is now part of the
+specification, and the last column names the test or run that covers it.
+Test names are cases of ``make test`` unless stated otherwise.
+
+The findings are listed in the following table.
+
+===== ==================================================== ======== ============================================== ===============================
+Id    Failing case                                         Severity Fix                                            Covered by
+===== ==================================================== ======== ============================================== ===============================
+DR-1  Link at 24 cycles of skew dropped by a 24-cycle      High     Window is offsets 0 to 24 inclusive. Tag       ``skew_limit``
+      window, so target 1 fails at the skew limit                   written at the header, each beat read in the
+                                                                    cycle before it can be overwritten
+DR-2  Arm after the scheduler passed F/F+1 switches a      High     Commit only at the F/F+1 boundary. A late or   ``switch_last_slot``,
+      frame late, and F far ahead switches early after              passed arm is refused with PSLVERR and sets    ``switch_wrap``
+      a half-range wrap                                             SWITCH_MISSED
+DR-3  Old bank opened for writes at commit while the       High     Old bank drains read-only until the crossbar   ``drain``
+      crossbar still reads it                                       reads slot 0 of the new frame
+DR-4  Shadow marked valid before the spreader finished,    High     One busy flag over engine, FIFO and spreader.  Not built yet
+      abort leaves the spreader index                               Abort flushes and clears the index
+DR-5  Grants computed after their carrier cells left       High     Scheduler works G + 2 slots ahead of its slot  Not built yet
+                                                                    and G + 3 ahead for its calendar read. Legal
+                                                                    G is 2 to 57
+DR-6  GRANT_LEAD changed under traffic schedules slots     Medium   GRANT_LEAD refused while best effort is        ``registers`` (range),
+      twice or skips them                                           enabled or the ring holds a grant. Each grant  rest not built yet
+                                                                    carries its lead
+DR-7  Lost grant strands a cell, grants to ports in reset  Medium   Grant-count refresh in headers without a       Not built yet
+                                                                    grant. Ports in reset are not scheduled
+DR-8  Two-cycle slots at proof size break every per-slot   High     Slot length fixed at eight cycles at both      ``make formal``, proof-size
+      budget                                                        sizes                                          ``basic``
+DR-9  Lowest-index walk-back scatters input 0's            Medium   Parent whose matched pair leaves the shorter   ``make spacing``
+      connections                                                   piece of its connection, then least D', then   (92.3 %, target 3
+                                                                    lower index                                    missed)
+DR-10 Eight-port element over 40,000 cells                 Medium   Layout runs whole only under 40,000 cells,     Not run yet
+                                                                    otherwise unit by unit
+DR-11 Counter read meets its flush and steps back or       Low      Read forwarded the flushed value               Not built yet
+      counts twice
+SR-1  Three iSLIP iterations fill at most 69 % of free     High     Maximal matching per slot with a wrapped       Not built yet
+      pairs with a legal 50 % calendar                              wavefront arbiter
+SR-2  A queue of 65,536 cells makes the outstanding        Medium   Requests may lead the known grant count by     Not built yet
+      count wrap to zero                                            at most 32,767. A larger lead is refused and
+                                                                    counted
+SR-3  Best-effort reset re-baselines only the pair in      Medium   Baseline-pending flag per pair and per credit  Not built yet
+      the next header                                               counter
+SR-4  GRANT_LEAD raised while armed skips the commit       High     GRANT_LEAD refused while a switch is armed or  ``drain``
+                                                                    draining
+SR-5  Port reset consumes credits of cells already         Medium   A granted cell to an output disabled or in     Not built yet
+      granted to it                                                 reset is an unused grant and refunded
+SR-6  Second arm during the drain switches back to the     High     Arm and SWITCH_FRAME refused while armed or    ``drain``
+      old calendar                                                  draining
+===== ==================================================== ======== ============================================== ===============================

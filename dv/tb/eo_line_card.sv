@@ -1,0 +1,132 @@
+// ----------------------------------------------------------------------------
+// eo_line_card.sv : line-card and PCS model of one receive link
+// ----------------------------------------------------------------------------
+
+class eo_line_card;
+  int     port;
+  int     beats;
+  int     delay;
+  burst_t bursts[int];
+
+  bit     active;
+  burst_t current;
+  int     next_start;
+  bit     have_next;
+
+  function new(int port_index, int cell_beats);
+    port  = port_index;
+    beats = cell_beats;
+    delay = 0;
+    flush();
+  endfunction
+
+  function void flush();
+    bursts.delete();
+    active    = 0;
+    have_next = 0;
+  endfunction
+
+  // ==========================================================================
+  // Queue building
+  // ==========================================================================
+
+  function void add_cell(int cycle, header_fields_t fields, string error_kind, int line);
+    burst_t burst;
+    burst.start    = cycle + delay;
+    burst.beats    = beats;
+    burst.length   = beats;
+    burst.gap_beat = -1;
+    burst.junk     = 0;
+    burst.seed     = payload_seed(port, fields.frame, fields.slot, fields.tag);
+    burst.header   = pack_header(fields);
+    burst.line     = line;
+
+    if (error_kind == "crc") begin
+      burst.header[15:0] = ~burst.header[15:0];
+    end else if (error_kind.len() > 3 && error_kind.substr(0, 2) == "gap") begin
+      longint gap_beat;
+      if (!parse_number(error_kind.substr(3, error_kind.len() - 1), gap_beat) ||
+          gap_beat < 1 || gap_beat >= longint'(beats)) begin
+        eo_log::fatal($sformatf("stim line %0d: bad error kind %s", line, error_kind));
+      end
+      burst.gap_beat = int'(gap_beat);
+      burst.length   = beats + 1;
+    end else if (error_kind != "none") begin
+      eo_log::fatal($sformatf("stim line %0d: bad error kind %s", line, error_kind));
+    end
+
+    insert(burst);
+  endfunction
+
+  function void add_junk(int cycle, int count, int unsigned seed, int line);
+    burst_t burst;
+    burst.start    = cycle + delay;
+    burst.beats    = count;
+    burst.length   = count;
+    burst.gap_beat = -1;
+    burst.junk     = 1;
+    burst.seed     = seed;
+    burst.header   = '0;
+    burst.line     = line;
+    insert(burst);
+  endfunction
+
+  function void insert(burst_t burst);
+    if (bursts.exists(burst.start)) begin
+      eo_log::fatal($sformatf("stim lines %0d and %0d: two bursts on port %0d at pin cycle %0d",
+                              bursts[burst.start].line, burst.line, port, burst.start));
+    end
+    bursts[burst.start] = burst;
+  endfunction
+
+  // Bursts are keyed by pin cycle, so iteration runs in time order
+  function void seal();
+    int key;
+    int previous_end;
+    int previous_line;
+    previous_end = -2147483647;
+    previous_line = 0;
+    if (bursts.first(key) != 0) begin
+      do begin
+        if (key < previous_end) begin
+          eo_log::fatal($sformatf("stim lines %0d and %0d: overlapping beats on port %0d",
+                                  previous_line, bursts[key].line, port));
+        end
+        previous_end  = key + bursts[key].length;
+        previous_line = bursts[key].line;
+      end while (bursts.next(key) != 0);
+    end
+    have_next = bursts.first(next_start) != 0;
+    active    = 0;
+  endfunction
+
+  // ==========================================================================
+  // Pin drive
+  // ==========================================================================
+
+  function void step(int cycle, output bit valid, output beat_t data);
+    int offset;
+    int beat;
+    valid = 0;
+    data  = '0;
+
+    if (active && cycle >= current.start + current.length) active = 0;
+    if (!active && have_next && next_start <= cycle) begin
+      current   = bursts[next_start];
+      active    = 1;
+      have_next = bursts.next(next_start) != 0;
+    end
+    if (!active || cycle < current.start) return;
+
+    offset = cycle - current.start;
+    beat   = offset;
+    if (current.gap_beat >= 0) begin
+      if (offset == current.gap_beat) return;
+      if (offset > current.gap_beat) beat = offset - 1;
+    end
+
+    valid = 1;
+    if (current.junk) data = junk_beat(current.seed, beat);
+    else data = cell_beat(current.header, current.seed, 0, beat);
+  endfunction
+endclass

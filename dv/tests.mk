@@ -1,0 +1,97 @@
+# ----------------------------------------------------------------------------
+# tests.mk : top-level testbench builds and case runs
+# ----------------------------------------------------------------------------
+
+# ============================================================================
+# Settings
+# ============================================================================
+
+TB_DIR        := dv/tb
+TB_SOURCES    := $(TB_DIR)/eo_tb_pkg.sv $(TB_DIR)/eo_tb_top.sv
+TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv
+TB_RTL_LIST   ?= rtl/eo_top.f
+TB_RTL_FILES  := $(filter %.sv %.v,$(shell cat $(TB_RTL_LIST) 2>/dev/null))
+TB_CHECKERS   ?=
+TB_GENERATOR  ?= dv/model/eo_gen_cases.py
+TB_MODEL      := $(wildcard dv/model/*.py dv/tests/cases/*)
+TB_WAIVERS    ?= rtl/eo_lint.vlt
+TB_SEED       ?= 1
+TB_TIMEOUT    ?= 1800
+TB_PLUSARGS   ?=
+
+CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
+                 crc_delineation gap port_reset rst_n registers
+CASES_PROOF   ?= basic
+
+TB_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall \
+                      --x-initial unique --x-assign unique \
+                      --top-module eo_tb_top -I$(TB_DIR) -j 0
+
+TB_PARAMS_full  := -GPORTS=32 -GBEATS=8 -GSLOTS=1024 -GCONTROL=64
+TB_PARAMS_proof := -GPORTS=4 -GBEATS=2 -GSLOTS=16 -GCONTROL=8
+
+TB_LOGS := $(CASES_FULL:%=build/results/full/%.log) \
+           $(CASES_PROOF:%=build/results/proof/%.log)
+
+# ============================================================================
+# Testbench builds
+# ============================================================================
+
+build/tb_full/Veo_tb_top build/tb_proof/Veo_tb_top: build/tb_%/Veo_tb_top: \
+    $(TB_RTL_LIST) $(TB_RTL_FILES) $(TB_CHECKERS) $(TB_SOURCES) $(TB_INCLUDES) $(TB_WAIVERS)
+	@mkdir -p $(@D)
+	verilator $(TB_VERILATOR_FLAGS) $(TB_PARAMS_$*) -Mdir $(@D) -o Veo_tb_top \
+	    $(TB_WAIVERS) -f $(TB_RTL_LIST) $(TB_CHECKERS) $(TB_SOURCES)
+
+# ============================================================================
+# Case files
+# ============================================================================
+
+build/cases/%/.generated: $(TB_GENERATOR) $(TB_MODEL)
+	@mkdir -p $(@D)
+	python3 $(TB_GENERATOR) --out $(@D) --size $*
+	@touch $@
+
+# ============================================================================
+# Case runs
+# ============================================================================
+# A run that ends without its own verdict (simulator abort, assertion stop or
+# timeout) gets a FAIL line appended, so every log closes with a verdict.
+
+define tb_run
+	@mkdir -p $(@D)
+	@timeout $(TB_TIMEOUT) $< +stim=build/cases/$(1)/$*.stim +exp=build/cases/$(1)/$*.exp \
+	    +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +verilator+quiet $(TB_PLUSARGS) \
+	    > $@.run 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 124 ]; then \
+	    echo "FAIL $*: timed out after $(TB_TIMEOUT) s" >> $@.run; \
+	elif ! tail -n 1 $@.run | grep -Eq '^(PASS $*|FAIL $*: .*)$$'; then \
+	    echo "FAIL $*: simulator exited with status $$status" >> $@.run; \
+	fi; \
+	mv $@.run $@
+	@tail -n 1 $@ | sed "s/^/$(1): /"
+endef
+
+build/results/full/%.log: build/tb_full/Veo_tb_top build/cases/full/.generated
+	$(call tb_run,full)
+
+build/results/proof/%.log: build/tb_proof/Veo_tb_top build/cases/proof/.generated
+	$(call tb_run,proof)
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+.PHONY: tb-test
+tb-test: $(TB_LOGS)
+	@passed=0; failed=0; \
+	for log in $(TB_LOGS); do \
+	    if tail -n 1 $$log | grep -q '^PASS '; then \
+	        passed=$$((passed + 1)); \
+	    else \
+	        failed=$$((failed + 1)); \
+	    fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0

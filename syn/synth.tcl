@@ -1,0 +1,46 @@
+# ----------------------------------------------------------------------------
+# synth.tcl : Yosys synthesis onto ASAP7 at the slow corner
+# ----------------------------------------------------------------------------
+# Run as: yosys -c syn/synth.tcl, with PORTS, LIB_DIR and OUT in the
+# environment. Liberty files are unpacked into OUT by the Makefile.
+
+yosys -import
+
+set ports   $::env(PORTS)
+set lib_dir $::env(LIB_DIR)
+set out     $::env(OUT)
+
+set cell_libs [glob $lib_dir/asap7sc7p5t_*_RVT_SS_*.lib]
+set macro_libs [list $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib \
+                     $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib \
+                     $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib]
+
+# Read
+foreach lib $macro_libs {
+  read_liberty -lib $lib
+}
+foreach lib $cell_libs {
+  read_liberty -lib $lib
+}
+read_slang -DSYNTHESIS -DEO_ASAP7_MACROS -f rtl/eo_top.f --top eo_top -GPORTS=$ports
+hierarchy -check -top eo_top
+
+# Generic synthesis
+synth -top eo_top -flatten
+opt_clean -purge
+
+# Technology mapping
+set seq_lib [lindex [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_*.lib] 0]
+dfflibmap -liberty $seq_lib
+set abc_libs ""
+foreach lib $cell_libs {
+  append abc_libs " -liberty $lib"
+}
+eval abc -D 2500 $abc_libs -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
+setundef -zero
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+opt_clean -purge
+
+# Reports
+tee -o $out/stat.txt stat {*}[concat {*}[lmap lib [concat $cell_libs $macro_libs] {list -liberty $lib}]]
+write_verilog -noattr $out/eo_top_netlist.v
