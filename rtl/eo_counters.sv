@@ -29,9 +29,9 @@ module eo_counters #(
   localparam int ADDR_W = $clog2(PORTS);
   localparam int WORD_W = COUNTERS * VALUE_W;
 
-  // A port is flushed at least once in every PORTS flush cycles, and a counter
-  // read takes the RAM read port for at most two cycles of the five that a
-  // read access lasts. Two spare bits keep the pre-count clear of wrapping.
+  // A port is flushed once in every PORTS flush reads, and a counter read
+  // takes the RAM read port for at most two of the six or more cycles that its
+  // access lasts. Two spare bits keep the pre-count clear of wrapping.
   localparam int PENDING_W = ADDR_W + 2;
 
   typedef logic [ADDR_W-1:0] port_addr_t;
@@ -42,12 +42,18 @@ module eo_counters #(
   // stale_q marks a RAM value that no longer counts: every counter after reset
   // and a cleared counter until its port is flushed. Reads and the flush take
   // zero in its place, so the first flush round doubles as the clearing sweep.
+  // The flush takes a port's pre-counts in the cycle it reads the RAM word and
+  // writes the sum one cycle later.
 
-  logic       [PORTS-1:0][COUNTERS-1:0][PENDING_W-1:0] pending_q;
-  logic       [PORTS-1:0][COUNTERS-1:0]                stale_q;
+  logic       [   PORTS-1:0][ COUNTERS-1:0][PENDING_W-1:0] pending_q;
+  logic       [   PORTS-1:0][ COUNTERS-1:0]                stale_q;
 
-  logic                                                flush_write_q;
-  port_addr_t                                          flush_port_q;
+  port_addr_t                                              flush_pointer_q;
+  logic                                                    flush_read;
+  logic                                                    flush_write_q;
+  port_addr_t                                              flush_port_q;
+  logic       [COUNTERS-1:0][PENDING_W-1:0]                flush_pending_q;
+  logic       [COUNTERS-1:0]                               flush_stale_q;
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < PORTS; port++) begin
@@ -58,7 +64,7 @@ module eo_counters #(
         end else if (clear && clear_port == port_addr_t'(port) && clear_index == INDEX_W'(index)) begin
           pending_q[port][index] <= '0;
           stale_q[port][index]   <= 1'b1;
-        end else if (flush_write_q && flush_port_q == port_addr_t'(port)) begin
+        end else if (flush_read && flush_pointer_q == port_addr_t'(port)) begin
           pending_q[port][index] <= PENDING_W'(event_pulse[port][index]);
           stale_q[port][index]   <= 1'b0;
         end else begin
@@ -72,15 +78,12 @@ module eo_counters #(
   // Counter RAM
   // ==========================================================================
   // One word holds the nine counters of a port. The register read has the read
-  // port whenever it needs it, and the flush takes every other cycle.
+  // port whenever it needs it, and the flush reads in all remaining cycles.
 
   logic                    ram_read_host;
   port_addr_t              ram_read_address;
   logic       [WORD_W-1:0] ram_read_data;
   logic       [WORD_W-1:0] ram_write_data;
-
-  port_addr_t              flush_pointer_q;
-  logic                    flush_read;
 
   eo_ram_1r1w #(
       .DEPTH(PORTS),
@@ -115,11 +118,17 @@ module eo_counters #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (flush_read) begin
+      flush_pending_q <= pending_q[flush_pointer_q];
+      flush_stale_q   <= stale_q[flush_pointer_q];
+    end
+  end
+
   for (genvar index = 0; index < COUNTERS; index++) begin : g_flush
     logic [VALUE_W-1:0] stored;
-    assign stored = stale_q[flush_port_q][index] ? '0 : ram_read_data[index*VALUE_W+:VALUE_W];
-    assign ram_write_data[index*VALUE_W+:VALUE_W] = stored +
-        VALUE_W'(pending_q[flush_port_q][index]);
+    assign stored = flush_stale_q[index] ? '0 : ram_read_data[index*VALUE_W+:VALUE_W];
+    assign ram_write_data[index*VALUE_W+:VALUE_W] = stored + VALUE_W'(flush_pending_q[index]);
   end
 
   // ==========================================================================
@@ -131,9 +140,9 @@ module eo_counters #(
   // steps back or counts an event twice. The repeat cannot meet a flush again
   // because the flush read was held off in the cycle before.
 
+  logic                       read_request_q;
   port_addr_t                 read_port_q;
   logic       [  INDEX_W-1:0] read_index_q;
-  port_addr_t                 access_port;
   logic                       flush_hit;
   logic                       retry_q;
   logic                       sample_q;
@@ -141,19 +150,20 @@ module eo_counters #(
   logic       [  VALUE_W-1:0] base_q;
   logic       [PENDING_W-1:0] pending_sample_q;
 
-  assign access_port      = read_start ? read_port : read_port_q;
-  assign ram_read_host    = read_start || retry_q;
-  assign ram_read_address = ram_read_host ? access_port : flush_pointer_q;
-  assign flush_hit        = flush_write_q && flush_port_q == access_port;
+  assign ram_read_host    = read_request_q || retry_q;
+  assign ram_read_address = ram_read_host ? read_port_q : flush_pointer_q;
+  assign flush_hit        = flush_write_q && flush_port_q == read_port_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_port_q  <= '0;
-      read_index_q <= '0;
-      retry_q      <= 1'b0;
-      sample_q     <= 1'b0;
-      sum_q        <= 1'b0;
+      read_request_q <= 1'b0;
+      read_port_q    <= '0;
+      read_index_q   <= '0;
+      retry_q        <= 1'b0;
+      sample_q       <= 1'b0;
+      sum_q          <= 1'b0;
     end else begin
+      read_request_q <= read_start;
       if (read_start) begin
         read_port_q  <= read_port;
         read_index_q <= read_index;

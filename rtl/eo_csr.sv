@@ -92,6 +92,33 @@ module eo_csr #(
   localparam int BIT_PORT_RESET = 2;
   localparam int BIT_BE_RESET = 3;
 
+  typedef struct packed {
+    logic id;
+    logic configuration;
+    logic ctrl;
+    logic grant_lead;
+    logic status;
+    logic timer;
+    logic frame_load;
+    logic switch_frame;
+    logic switch_ctrl;
+    logic cal_status;
+    logic cal_access;
+    logic engine_ctrl;
+    logic engine_status;
+    logic engine_cycles;
+    logic perm_count;
+    logic int_status;
+    logic int_enable;
+    logic cal_data;
+    logic port_ctrl;
+    logic port_status;
+    logic credit_init;
+    logic credit_pool;
+    logic demand;
+    logic counter;
+  } address_hit_t;
+
   typedef enum logic [2:0] {
     STATE_IDLE,
     STATE_CTRL,
@@ -154,8 +181,6 @@ module eo_csr #(
   logic                                             engine_busy;
 
   // Calendar and interrupt status
-  logic                                             switch_done_q;
-  logic                                             switch_missed_q;
   logic         [          PORTS-1:0][  ALARMS-1:0] alarm;
   logic         [     INTERRUPTS-1:0]               int_status;
   logic         [     INTERRUPTS-1:0]               int_enable;
@@ -180,30 +205,11 @@ module eo_csr #(
   logic         [COUNTER_INDEX_W-1:0]               counter_index;
   logic         [                2:0]               cal_data_index;
 
-  logic                                             hit_id;
-  logic                                             hit_config;
-  logic                                             hit_ctrl;
-  logic                                             hit_grant_lead;
-  logic                                             hit_status;
-  logic                                             hit_timer;
-  logic                                             hit_frame_load;
-  logic                                             hit_switch_frame;
-  logic                                             hit_switch_ctrl;
-  logic                                             hit_cal_status;
-  logic                                             hit_cal_access;
-  logic                                             hit_engine_ctrl;
-  logic                                             hit_engine_status;
-  logic                                             hit_engine_cycles;
-  logic                                             hit_perm_count;
-  logic                                             hit_int_status;
-  logic                                             hit_int_enable;
-  logic                                             hit_cal_data;
-  logic                                             hit_port_ctrl;
-  logic                                             hit_port_status;
-  logic                                             hit_credit_init;
-  logic                                             hit_credit_pool;
-  logic                                             hit_demand;
-  logic                                             hit_counter;
+  address_hit_t                                     hit;
+  address_hit_t                                     hit_q;
+  logic                                             full_strobe_q;
+  logic                                             switch_ctrl_one_hot;
+  logic                                             lead_in_range;
 
   assign aligned = paddr[1:0] == 2'b00;
   assign full_strobe = pstrb == 4'hF;
@@ -216,35 +222,49 @@ module eo_csr #(
   assign counter_index = paddr[5:2];
   assign cal_data_index = paddr[4:2];
 
-  assign hit_id = paddr == ADDR_ID;
-  assign hit_config = paddr == ADDR_CONFIG;
-  assign hit_ctrl = paddr == ADDR_CTRL;
-  assign hit_grant_lead = paddr == ADDR_GRANT_LEAD;
-  assign hit_status = paddr == ADDR_STATUS;
-  assign hit_timer = paddr == ADDR_TIMER;
-  assign hit_frame_load = paddr == ADDR_FRAME_LOAD;
-  assign hit_switch_frame = paddr == ADDR_SWITCH_FRAME;
-  assign hit_switch_ctrl = paddr == ADDR_SWITCH_CTRL;
-  assign hit_cal_status = paddr == ADDR_CAL_STATUS;
-  assign hit_cal_access = paddr == ADDR_CAL_ACCESS;
-  assign hit_engine_ctrl = paddr == ADDR_ENGINE_CTRL;
-  assign hit_engine_status = paddr == ADDR_ENGINE_STATUS;
-  assign hit_engine_cycles = paddr == ADDR_ENGINE_CYCLES;
-  assign hit_perm_count = paddr == ADDR_PERM_COUNT;
-  assign hit_int_status = paddr == ADDR_INT_STATUS;
-  assign hit_int_enable = paddr == ADDR_INT_ENABLE;
+  assign hit.id = paddr == ADDR_ID;
+  assign hit.configuration = paddr == ADDR_CONFIG;
+  assign hit.ctrl = paddr == ADDR_CTRL;
+  assign hit.grant_lead = paddr == ADDR_GRANT_LEAD;
+  assign hit.status = paddr == ADDR_STATUS;
+  assign hit.timer = paddr == ADDR_TIMER;
+  assign hit.frame_load = paddr == ADDR_FRAME_LOAD;
+  assign hit.switch_frame = paddr == ADDR_SWITCH_FRAME;
+  assign hit.switch_ctrl = paddr == ADDR_SWITCH_CTRL;
+  assign hit.cal_status = paddr == ADDR_CAL_STATUS;
+  assign hit.cal_access = paddr == ADDR_CAL_ACCESS;
+  assign hit.engine_ctrl = paddr == ADDR_ENGINE_CTRL;
+  assign hit.engine_status = paddr == ADDR_ENGINE_STATUS;
+  assign hit.engine_cycles = paddr == ADDR_ENGINE_CYCLES;
+  assign hit.perm_count = paddr == ADDR_PERM_COUNT;
+  assign hit.int_status = paddr == ADDR_INT_STATUS;
+  assign hit.int_enable = paddr == ADDR_INT_ENABLE;
 
-  assign hit_cal_data = aligned && paddr[15:5] == PAGE_CAL_DATA;
-  assign hit_port_ctrl = aligned && port_mapped && paddr[15:7] == PAGE_PORT_CTRL;
-  assign hit_port_status = aligned && port_mapped && paddr[15:7] == PAGE_PORT_STATUS;
-  assign hit_credit_init = aligned && port_mapped && paddr[15:7] == PAGE_CREDIT_INIT;
-  assign hit_credit_pool = aligned && port_mapped && paddr[15:7] == PAGE_CREDIT_POOL;
-  assign hit_demand = aligned && paddr[15:12] == PAGE_DEMAND &&
+  assign hit.cal_data = aligned && paddr[15:5] == PAGE_CAL_DATA;
+  assign hit.port_ctrl = aligned && port_mapped && paddr[15:7] == PAGE_PORT_CTRL;
+  assign hit.port_status = aligned && port_mapped && paddr[15:7] == PAGE_PORT_STATUS;
+  assign hit.credit_init = aligned && port_mapped && paddr[15:7] == PAGE_CREDIT_INIT;
+  assign hit.credit_pool = aligned && port_mapped && paddr[15:7] == PAGE_CREDIT_POOL;
+  assign hit.demand = aligned && paddr[15:12] == PAGE_DEMAND &&
       (PORT_W + 1)'(demand_input) < (PORT_W + 1)'(PORTS) &&
       (PORT_W + 1)'(demand_output) < (PORT_W + 1)'(PORTS);
-  assign hit_counter = aligned && paddr[15:11] == PAGE_COUNTER &&
+  assign hit.counter = aligned && paddr[15:11] == PAGE_COUNTER &&
       (PORT_W + 1)'(counter_port) < (PORT_W + 1)'(PORTS) &&
       counter_index < COUNTER_INDEX_W'(COUNTERS);
+
+  // Address and write data are valid from the setup cycle, so their decode is
+  // registered there. It is taken in every setup cycle, also while rst_n is
+  // low, so an access whose setup falls in the last reset cycle is decoded.
+  always_ff @(posedge clk) begin
+    if (psel && !penable) begin
+      hit_q <= hit;
+      full_strobe_q <= full_strobe;
+      switch_ctrl_one_hot <= pwdata[2:0] == 3'b001 || pwdata[2:0] == 3'b010 ||
+          pwdata[2:0] == 3'b100;
+      lead_in_range <= pwdata[LEAD_W-1:0] >= LEAD_W'(GRANT_LEAD_MIN) &&
+          pwdata[LEAD_W-1:0] <= LEAD_W'(GRANT_LEAD_MAX);
+    end
+  end
 
   // ==========================================================================
   // Access decision
@@ -261,16 +281,9 @@ module eo_csr #(
   access_e         access_kind;
   logic     [31:0] local_data;
   ctrl_op_e        switch_op;
-  logic            switch_ctrl_one_hot;
-  logic            lead_in_range;
   logic            sw_ctrl_req;
 
   assign access_start = rst_n && psel && penable && state_q == STATE_IDLE;
-
-  assign switch_ctrl_one_hot = pwdata[2:0] == 3'b001 || pwdata[2:0] == 3'b010 ||
-      pwdata[2:0] == 3'b100;
-  assign lead_in_range = pwdata[LEAD_W-1:0] >= LEAD_W'(GRANT_LEAD_MIN) &&
-      pwdata[LEAD_W-1:0] <= LEAD_W'(GRANT_LEAD_MAX);
 
   always_comb begin
     mapped       = 1'b1;
@@ -279,43 +292,43 @@ module eo_csr #(
     access_kind  = ACCESS_LOCAL;
     switch_op    = CTRL_SWITCH_FRAME;
 
-    if (hit_id || hit_config || hit_status || hit_timer || hit_cal_status ||
-        hit_engine_status || hit_engine_cycles || hit_perm_count || hit_credit_pool) begin
+    if (hit_q.id || hit_q.configuration || hit_q.status || hit_q.timer || hit_q.cal_status ||
+        hit_q.engine_status || hit_q.engine_cycles || hit_q.perm_count || hit_q.credit_pool) begin
       read_only = 1'b1;
-    end else if (hit_grant_lead) begin
+    end else if (hit_q.grant_lead) begin
       rule_refused = !lead_in_range || be_enable_q || !ring_empty || calendar.armed ||
           calendar.draining;
-    end else if (hit_frame_load) begin
+    end else if (hit_q.frame_load) begin
       rule_refused = enable_q || calendar.armed || calendar.draining;
-    end else if (hit_switch_frame) begin
+    end else if (hit_q.switch_frame) begin
       if (pwrite) access_kind = ACCESS_CTRL;
-    end else if (hit_switch_ctrl) begin
+    end else if (hit_q.switch_ctrl) begin
       rule_refused = !switch_ctrl_one_hot || (pwdata[BIT_COMMIT_VALID] && engine_busy);
       access_kind  = pwrite ? ACCESS_CTRL : ACCESS_LOCAL;
       if (pwdata[BIT_ARM]) switch_op = CTRL_ARM;
       else if (pwdata[BIT_DISARM]) switch_op = CTRL_DISARM;
       else switch_op = CTRL_COMMIT_VALID;
-    end else if (hit_cal_access) begin
+    end else if (hit_q.cal_access) begin
       // An engine that has finished but whose shadow commit is still on its
       // way counts as busy, to avoid a row write landing under the commit.
       rule_refused = pwdata[BIT_CAL_WRITE] && engine_busy;
       if (pwrite) access_kind = ACCESS_CAL;
-    end else if (hit_engine_ctrl) begin
+    end else if (hit_q.engine_ctrl) begin
       rule_refused = pwdata[BIT_START] && (engine_busy || calendar.armed || calendar.draining);
-    end else if (hit_demand) begin
+    end else if (hit_q.demand) begin
       rule_refused = engine_busy;
       access_kind  = ACCESS_DEMAND;
-    end else if (hit_counter) begin
+    end else if (hit_q.counter) begin
       if (!pwrite) access_kind = ACCESS_COUNTER;
-    end else if (hit_credit_init) begin
+    end else if (hit_q.credit_init) begin
       rule_refused = be_enable_q || !ring_empty;
-    end else if (!(hit_ctrl || hit_int_status || hit_int_enable || hit_cal_data ||
-                   hit_port_ctrl || hit_port_status)) begin
+    end else if (!(hit_q.ctrl || hit_q.int_status || hit_q.int_enable || hit_q.cal_data ||
+                   hit_q.port_ctrl || hit_q.port_status)) begin
       mapped = 1'b0;
     end
   end
 
-  assign access_error = !mapped || (pwrite && (!full_strobe || read_only || rule_refused));
+  assign access_error = !mapped || (pwrite && (!full_strobe_q || read_only || rule_refused));
 
   assign sw_ctrl_req  = access_start && !access_error && access_kind == ACCESS_CTRL;
 
@@ -325,32 +338,32 @@ module eo_csr #(
 
   always_comb begin
     local_data = '0;
-    if (hit_id) begin
+    if (hit_q.id) begin
       local_data = ID_VALUE;
-    end else if (hit_config) begin
+    end else if (hit_q.configuration) begin
       local_data[6:0]   = 7'(PORTS);
       local_data[11:8]  = 4'(BEATS);
       local_data[27:16] = 12'(SLOTS);
-    end else if (hit_ctrl) begin
+    end else if (hit_q.ctrl) begin
       local_data[BIT_ENABLE]    = enable_q;
       local_data[BIT_BE_ENABLE] = be_enable_q;
-    end else if (hit_grant_lead) begin
+    end else if (hit_q.grant_lead) begin
       local_data[LEAD_W-1:0] = grant_lead_q;
-    end else if (hit_status) begin
+    end else if (hit_q.status) begin
       local_data[0] = ring_empty;
       local_data[1] = engine_busy;
-    end else if (hit_timer) begin
+    end else if (hit_q.timer) begin
       local_data[SLOT_W-1:0] = timer.slot;
       local_data[31:16]      = timer.frame;
-    end else if (hit_switch_frame) begin
+    end else if (hit_q.switch_frame) begin
       local_data[FRAME_W-1:0] = calendar.switch_frame;
-    end else if (hit_cal_status) begin
+    end else if (hit_q.cal_status) begin
       local_data[0] = calendar.active_valid;
       local_data[1] = calendar.active_bank_id;
       local_data[2] = calendar.shadow_valid;
       local_data[3] = calendar.armed;
       local_data[4] = calendar.draining;
-    end else if (hit_cal_data) begin
+    end else if (hit_q.cal_data) begin
       for (int byte_index = 0; byte_index < BYTES_PER_WORD; byte_index++) begin
         for (int output_port = 0; output_port < PORTS; output_port++) begin
           if (output_port == int'(cal_data_index) * BYTES_PER_WORD + byte_index) begin
@@ -359,30 +372,30 @@ module eo_csr #(
           end
         end
       end
-    end else if (hit_engine_status) begin
+    end else if (hit_q.engine_status) begin
       local_data[0]    = engine_busy;
       local_data[1]    = engine.done;
       local_data[2]    = engine.demand_error;
       local_data[3]    = engine.internal_error;
       local_data[13:8] = engine.error_index;
-    end else if (hit_engine_cycles) begin
+    end else if (hit_q.engine_cycles) begin
       local_data = engine.cycles;
-    end else if (hit_perm_count) begin
+    end else if (hit_q.perm_count) begin
       local_data = engine.perm_count;
-    end else if (hit_int_status) begin
+    end else if (hit_q.int_status) begin
       local_data[INTERRUPTS-1:0] = int_status;
-    end else if (hit_int_enable) begin
+    end else if (hit_q.int_enable) begin
       local_data[INTERRUPTS-1:0] = int_enable;
-    end else if (hit_port_ctrl) begin
+    end else if (hit_q.port_ctrl) begin
       local_data[BIT_RX_EN] = rx_en_q[port_select];
       local_data[BIT_TX_EN] = tx_en_q[port_select];
       local_data[BIT_PORT_RESET] = port_reset_q[port_select];
-    end else if (hit_port_status) begin
+    end else if (hit_q.port_status) begin
       local_data[0]        = events.sync[port_select];
       local_data[ALARMS:1] = alarm[port_select];
-    end else if (hit_credit_init) begin
+    end else if (hit_q.credit_init) begin
       local_data[COUNT_W-1:0] = credit_init_q[port_select];
-    end else if (hit_credit_pool) begin
+    end else if (hit_q.credit_pool) begin
       local_data[COUNT_W-1:0] = credit_pool[port_select];
     end
   end
@@ -513,20 +526,20 @@ module eo_csr #(
       port_reset_q  <= '0;
       credit_init_q <= '0;
     end else begin
-      if (commit && hit_ctrl) begin
+      if (commit && hit_q.ctrl) begin
         enable_q    <= pwdata[BIT_ENABLE];
         be_enable_q <= pwdata[BIT_BE_ENABLE];
       end
-      if (commit && hit_grant_lead) grant_lead_q <= pwdata[LEAD_W-1:0];
-      if (commit && hit_port_ctrl) begin
+      if (commit && hit_q.grant_lead) grant_lead_q <= pwdata[LEAD_W-1:0];
+      if (commit && hit_q.port_ctrl) begin
         rx_en_q[port_select]      <= pwdata[BIT_RX_EN];
         tx_en_q[port_select]      <= pwdata[BIT_TX_EN];
         port_reset_q[port_select] <= pwdata[BIT_PORT_RESET];
       end
-      if (commit && hit_credit_init) credit_init_q[port_select] <= pwdata[COUNT_W-1:0];
+      if (commit && hit_q.credit_init) credit_init_q[port_select] <= pwdata[COUNT_W-1:0];
 
       // Staging words, written by software or by a calendar row read
-      if (commit && hit_cal_data) begin
+      if (commit && hit_q.cal_data) begin
         for (int byte_index = 0; byte_index < BYTES_PER_WORD; byte_index++) begin
           for (int output_port = 0; output_port < PORTS; output_port++) begin
             if (output_port == int'(cal_data_index) * BYTES_PER_WORD + byte_index) begin
@@ -559,14 +572,14 @@ module eo_csr #(
       engine_abort_q      <= 1'b0;
       credit_init_write_q <= '0;
       if (access_start && pwrite && !access_error) begin
-        frame_load_q <= hit_frame_load;
-        if (hit_frame_load) frame_value_q <= pwdata[FRAME_W-1:0];
-        if (hit_port_ctrl) be_reset_q[port_select] <= pwdata[BIT_BE_RESET];
+        frame_load_q <= hit_q.frame_load;
+        if (hit_q.frame_load) frame_value_q <= pwdata[FRAME_W-1:0];
+        if (hit_q.port_ctrl) be_reset_q[port_select] <= pwdata[BIT_BE_RESET];
         // A start and an abort together start an idle engine, and an abort of
         // an idle engine has no effect.
-        engine_start_q <= hit_engine_ctrl && pwdata[BIT_START];
-        engine_abort_q <= hit_engine_ctrl && !pwdata[BIT_START] && pwdata[BIT_ABORT];
-        if (hit_credit_init) begin
+        engine_start_q <= hit_q.engine_ctrl && pwdata[BIT_START];
+        engine_abort_q <= hit_q.engine_ctrl && !pwdata[BIT_START] && pwdata[BIT_ABORT];
+        if (hit_q.credit_init) begin
           credit_init_write_q[port_select] <= 1'b1;
           credit_init_value_q              <= pwdata[COUNT_W-1:0];
         end
@@ -579,8 +592,8 @@ module eo_csr #(
   // ==========================================================================
   // Software operations are issued in the first access cycle, because an arm
   // is decided there. The shadow commit after an engine run waits for a cycle
-  // in which no software operation can be issued or acknowledged (an APB setup
-  // cycle is followed by a possible first access cycle).
+  // in which no software operation is issued or acknowledged. A setup cycle
+  // also holds it back, because the next cycle may issue a software operation.
 
   logic ctrl_blocked;
 
@@ -653,24 +666,16 @@ module eo_csr #(
   // ==========================================================================
   // Alarms and interrupts
   // ==========================================================================
-  // The calendar store's switch status is taken on its rising edge, so a held
-  // level sets the interrupt bit once.
 
-  logic switch_done_event;
-  logic switch_missed_event;
+  logic [INTERRUPTS-1:1] interrupt_event;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      switch_done_q   <= 1'b0;
-      switch_missed_q <= 1'b0;
-    end else begin
-      switch_done_q   <= calendar.switch_done;
-      switch_missed_q <= calendar.switch_missed;
-    end
-  end
-
-  assign switch_done_event   = calendar.switch_done && !switch_done_q;
-  assign switch_missed_event = calendar.switch_missed && !switch_missed_q;
+  assign interrupt_event = {
+    calendar.switch_missed,
+    calendar.switch_done,
+    engine.internal_error_event,
+    engine.demand_error_event,
+    engine.done_event
+  };
 
   logic [PORTS-1:0][ALARMS-1:0] alarm_event;
 
@@ -691,19 +696,13 @@ module eo_csr #(
       .clk(clk),
       .rst_n(rst_n),
       .alarm_event(alarm_event),
-      .interrupt_event({
-        switch_missed_event,
-        switch_done_event,
-        engine.internal_error_event,
-        engine.demand_error_event,
-        engine.done_event
-      }),
-      .alarm_clear(commit && hit_port_status),
+      .interrupt_event(interrupt_event),
+      .alarm_clear(commit && hit_q.port_status),
       .alarm_clear_port(port_select),
       .alarm_clear_bits(pwdata[ALARMS:1]),
-      .status_clear(commit && hit_int_status),
+      .status_clear(commit && hit_q.int_status),
       .status_clear_bits(pwdata[INTERRUPTS-1:1]),
-      .enable_write(commit && hit_int_enable),
+      .enable_write(commit && hit_q.int_enable),
       .enable_value(pwdata[INTERRUPTS-1:0]),
       .alarm(alarm),
       .status(int_status),
@@ -743,7 +742,7 @@ module eo_csr #(
       .read_index (counter_index),
       .read_done  (counter_read_done),
       .read_value (counter_read_value),
-      .clear      (commit && hit_counter),
+      .clear      (commit && hit_q.counter),
       .clear_port (port_select_t'(counter_port)),
       .clear_index(counter_index)
   );

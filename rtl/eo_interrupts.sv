@@ -14,7 +14,7 @@ module eo_interrupts #(
     input logic [     PORTS-1:0][ALARMS-1:0] alarm_event,
     input logic [INTERRUPTS-1:1]             interrupt_event,
 
-    // Register writes, each applied in the cycle it is asserted
+    // Register writes, applied at the end of the cycle they are asserted in
     input logic                     alarm_clear,
     input logic [$clog2(PORTS)-1:0] alarm_clear_port,
     input logic [       ALARMS-1:0] alarm_clear_bits,
