@@ -7,7 +7,7 @@ set period 2500
 create_clock -name clk -period $period [get_ports clk]
 
 # Port budgets: 30 % of the period outside the element, minimum 0
-set io_ports [remove_from_collection [all_inputs] [get_ports clk]]
+set io_ports [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set_input_delay  -clock clk -max [expr {0.3 * $period}] $io_ports
 set_input_delay  -clock clk -min 0 $io_ports
 set_output_delay -clock clk -max [expr {0.3 * $period}] [all_outputs]

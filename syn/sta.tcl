@@ -5,7 +5,7 @@
 set lib_dir $::env(LIB_DIR)
 set out     $::env(OUT)
 
-foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_*.lib] {
+foreach lib [glob $lib_dir/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE,SEQ}_RVT_SS_nldm_*.lib] {
   read_liberty $lib
 }
 foreach macro {fakeram7_256x256 fakeregfile_32x46 fakeregfile_128x64} {

@@ -10,7 +10,7 @@ set ports   $::env(PORTS)
 set lib_dir $::env(LIB_DIR)
 set out     $::env(OUT)
 
-set cell_libs [glob $lib_dir/asap7sc7p5t_*_RVT_SS_*.lib]
+set cell_libs [glob $lib_dir/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE,SEQ}_RVT_SS_nldm_*.lib]
 set macro_libs [list $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib \
                      $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib \
                      $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib]
