@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# eo_run_mutants.py : apply each mutant to a copy and run its test
+# ----------------------------------------------------------------------------
+"""Run the deliberate one-line test faults of mutants.tsv.
+
+Each mutant is applied to its own copy of the sources under BUILD/mutants and
+run against the test named in its row. A mutant is killed when that test
+ends in FAIL, which includes an assertion stop and the testbench's cycle
+watchdog. A build error or a wall-clock timeout is reported and counts as
+not killed. With --find, a row whose test is '-' is run against the candidate
+tests in order and the first test that kills it is written back.
+"""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+COPIED = ("rtl", "dv", "syn", "Makefile")
+
+TOP_CANDIDATES = ["proof:basic", "full:basic", "full:registers", "full:drain",
+                  "full:switch_last_slot", "full:switch_wrap", "full:crc_delineation",
+                  "full:gap", "full:skew_limit", "full:port_reset", "full:rst_n",
+                  "full:full_port"]
+ENGINE_CANDIDATES = ["engine:proof_seed1", "engine:seed1", "engine:single_perm",
+                     "engine:row_over", "engine:column_over", "engine:seed3_abort",
+                     "engine:zero", "engine:full_port"]
+ENGINE_UNITS = ("engine", "spreader")
+
+
+def read_table():
+    lines = TABLE.read_text().splitlines()
+    notes = [line for line in lines if line.startswith("#")]
+    body = [line for line in lines if line and not line.startswith("#")]
+    header = body[0].split("\t")
+    return notes, header, [dict(zip(header, line.split("\t"))) for line in body[1:]]
+
+
+def write_table(notes, header, rows):
+    text = notes + ["\t".join(header)] + ["\t".join(row[key] for key in header) for row in rows]
+    TABLE.write_text("\n".join(text) + "\n")
+
+
+def log_target(test):
+    kind, name = test.split(":", 1)
+    if kind in ("full", "proof"):
+        return f"build/results/{kind}/{name}.log"
+    return f"build/engine_results/{name}.log"
+
+
+def prepare(row, build):
+    work = build / "mutants" / row["id"]
+    source = work / "src"
+    if source.exists():
+        shutil.rmtree(source)
+    source.mkdir(parents=True)
+    for name in COPIED:
+        origin = ROOT / name
+        if origin.is_dir():
+            shutil.copytree(origin, source / name)
+        else:
+            shutil.copy2(origin, source / name)
+    (source / "build").mkdir()
+    (source / "build" / "cases").symlink_to((build / "cases").resolve())
+
+    path = source / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    text = lines[number - 1]
+    code = text.split("//")[0]
+    if code.strip() != row["old"]:
+        return None, f"line {number} of {row['file']} no longer holds the old text"
+    lines[number - 1] = text.replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return source, None
+
+
+def run_test(source, test, timeout):
+    environment = dict(os.environ, OBJCACHE="ccache",
+                       CCACHE_DIR=str((ROOT / "build" / "ccache").resolve()))
+    target = log_target(test)
+    try:
+        result = subprocess.run(["make", "-C", str(source), target, "BUILD=build"],
+                                capture_output=True, text=True, timeout=timeout,
+                                env=environment, check=False)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    log = source / target
+    if not log.exists():
+        return "build-error" if result.returncode else "no-log"
+    verdict = log.read_text().strip().splitlines()[-1]
+    return "killed" if verdict.startswith("FAIL") else "survived"
+
+
+def run_row(row, build, find, timeout):
+    source, problem = prepare(row, build)
+    if problem:
+        return row, "gone", problem
+    if row["test"] != "-":
+        tests = [row["test"]]
+    elif find:
+        tests = ENGINE_CANDIDATES if row["unit"] in ENGINE_UNITS else TOP_CANDIDATES
+    else:
+        return row, "untested", "no catching test recorded"
+    outcome = "survived"
+    for test in tests:
+        outcome = run_test(source, test, timeout)
+        if outcome == "killed":
+            return row, "killed", test
+        if outcome in ("build-error", "timeout", "no-log"):
+            return row, outcome, test
+    return row, outcome, ",".join(tests)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", action="append")
+    parser.add_argument("--find", action="store_true")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build", type=Path, default=ROOT / "build")
+    args = parser.parse_args()
+
+    notes, header, rows = read_table()
+    chosen = [row for row in rows if not args.unit or row["unit"] in args.unit]
+    subprocess.run(["make", "-C", str(ROOT), "build/cases/full/.generated",
+                    "build/cases/proof/.generated"], check=True, capture_output=True)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_row(row, args.build, args.find, args.timeout),
+                                chosen))
+
+    killed = 0
+    for row, outcome, detail in results:
+        print(f"{row['id']} {row['unit']:9s} {outcome:11s} {detail}")
+        if outcome == "killed":
+            killed += 1
+            if args.find and row["test"] == "-":
+                row["test"] = detail
+    if args.find:
+        write_table(notes, header, rows)
+    print(f"{killed} passed, {len(results) - killed} failed")
+    return 0 if killed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
