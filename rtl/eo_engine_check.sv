@@ -95,11 +95,18 @@ module eo_engine_check #(
   // ==========================================================================
   // Line sums
   // ==========================================================================
-  // Column sums turn into column deficits once every column has passed, so
-  // the same registers serve both passes.
+  // The column registers rotate by one place per entry, so the column of the
+  // current entry is always at index 0 and no column select is needed. Column
+  // sums turn into column deficits once every column has passed. Row
+  // deficits are shifted in at every row end, so row 0 sits at index 0 after
+  // the last row. A row sum is checked one cycle after its last entry.
 
   sum_t                 row_sum_q;
   sum_t                 row_total;
+  sum_t                 row_total_q;
+  logic                 row_end_q;
+  logic                 last_q;
+  logic     [ROW_W-1:0] row_q;
   logic                 row_over;
   deficit_t [PORTS-1:0] row_deficit_q;
   sum_t     [PORTS-1:0] column_q;
@@ -107,7 +114,7 @@ module eo_engine_check #(
   logic     [ROW_W-1:0] first_column_over;
 
   assign row_total = row_sum_q + SUM_W'(demand_data);
-  assign row_over  = state_q == STATE_SUM && data_row_end && row_total > SUM_W'(CAPACITY);
+  assign row_over  = state_q == STATE_SUM && row_end_q && row_total_q > SUM_W'(CAPACITY);
 
   always_comb begin
     first_column_over = '0;
@@ -115,6 +122,18 @@ module eo_engine_check #(
       column_over[column] = column_q[column] > SUM_W'(CAPACITY);
       if (column_over[column]) first_column_over = ROW_W'(column);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      row_end_q <= 1'b0;
+      last_q    <= 1'b0;
+    end else begin
+      row_end_q <= state_q == STATE_SUM && data_row_end;
+      last_q    <= state_q == STATE_SUM && data_last;
+    end
+    row_total_q <= row_total;
+    row_q       <= data_row;
   end
 
   // ==========================================================================
@@ -126,25 +145,30 @@ module eo_engine_check #(
   deficit_t column_left;
   deficit_t fill;
 
-  assign row_left    = data_column == '0 ? row_deficit_q[data_row] : row_left_q;
-  assign column_left = DEMAND_W'(column_q[data_column]);
+  assign row_left    = data_column == '0 ? row_deficit_q[0] : row_left_q;
+  assign column_left = DEMAND_W'(column_q[0]);
   assign fill        = row_left < column_left ? row_left : column_left;
 
   always_ff @(posedge clk) begin
     if (start) begin
       row_sum_q <= '0;
       column_q  <= '0;
-    end else if (state_q == STATE_SUM && data_valid_q) begin
-      row_sum_q             <= data_row_end ? '0 : row_total;
-      column_q[data_column] <= column_q[data_column] + SUM_W'(demand_data);
-      if (data_row_end) row_deficit_q[data_row] <= DEMAND_W'(SUM_W'(CAPACITY) - row_total);
+    end else if (state_q == STATE_SUM) begin
+      if (data_valid_q) begin
+        row_sum_q <= data_row_end ? '0 : row_total;
+        column_q  <= {column_q[0] + SUM_W'(demand_data), column_q[PORTS-1:1]};
+      end
+      if (row_end_q) begin
+        row_deficit_q <= {DEMAND_W'(SUM_W'(CAPACITY) - row_total_q), row_deficit_q[PORTS-1:1]};
+      end
     end else if (state_q == STATE_COLUMNS) begin
       for (int column = 0; column < PORTS; column++) begin
         column_q[column] <= SUM_W'(CAPACITY) - column_q[column];
       end
     end else if (state_q == STATE_STUFF && data_valid_q) begin
-      row_left_q            <= row_left - fill;
-      column_q[data_column] <= SUM_W'(column_left - fill);
+      row_left_q <= row_left - fill;
+      column_q   <= {SUM_W'(column_left - fill), column_q[PORTS-1:1]};
+      if (data_column == '0) row_deficit_q <= {row_deficit_q[0], row_deficit_q[PORTS-1:1]};
     end
   end
 
@@ -180,7 +204,7 @@ module eo_engine_check #(
         end
         STATE_SUM: begin
           if (row_over) state_q <= STATE_IDLE;
-          else if (data_last) state_q <= STATE_COLUMNS;
+          else if (last_q) state_q <= STATE_COLUMNS;
         end
         STATE_COLUMNS: begin
           state_q <= column_over == '0 ? STATE_STUFF : STATE_IDLE;
@@ -194,6 +218,6 @@ module eo_engine_check #(
   end
 
   assign error = row_over || (state_q == STATE_COLUMNS && column_over != '0);
-  assign error_index = row_over ? {1'b0, PORT_W'(data_row)} : {1'b1, PORT_W'(first_column_over)};
+  assign error_index = row_over ? {1'b0, PORT_W'(row_q)} : {1'b1, PORT_W'(first_column_over)};
 
 endmodule

@@ -59,7 +59,7 @@ module eo_schedule_engine #(
     STATE_CANDIDATE,
     STATE_PARENT,
     STATE_APPLY,
-    STATE_SETTLE,
+    STATE_GATHER,
     STATE_WEIGHT,
     STATE_COUNT,
     STATE_EMIT,
@@ -127,7 +127,7 @@ module eo_schedule_engine #(
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (run_start),
-      .abort         (host.abort),
+      .abort         (host.abort && busy),
       .demand_read   (check_read),
       .demand_address(check_address),
       .demand_data   (pair_read_data.demand),
@@ -224,10 +224,9 @@ module eo_schedule_engine #(
 
   index_t               walk_column_q;
   logic   [LEVEL_W-1:0] walk_level_q;
+  line_t                walk_set_q;
   line_t                candidate;
-  line_t                candidate_q;
   line_t                support_column;
-  line_t                candidate_level;
   index_t               apply_row_q;
   index_t               apply_column_q;
   logic                 apply_last_q;
@@ -237,22 +236,21 @@ module eo_schedule_engine #(
     for (int row = 0; row < PORTS; row++) begin
       support_column[row] = support_q[row][walk_column_q];
     end
-    candidate_level = level_columns_q[index_t'(walk_level_q-LEVEL_W'(2))];
     for (int column = 0; column < PORTS; column++) begin
-      candidate[column] = candidate_level[column] && support_column[match_row_q[column]];
+      candidate[column] = walk_set_q[column] && support_column[match_row_q[column]];
     end
   end
 
   // ==========================================================================
   // Keys and minimum tree
   // ==========================================================================
-  // Keys are registered from the pair values, so they trail an update by two
-  // cycles. The search and the settle cycle cover that before any key is used.
+  // Keys are taken from the pair registers, which hold a newly read pair two
+  // cycles after its apply step. The pick cycle ahead of the gather and the
+  // search cycles ahead of a candidate cycle cover that.
 
   value_t [PORTS-1:0] placed;
   key_t   [PORTS-1:0] key;
-  key_t   [PORTS-1:0] key_q;
-  key_t   [PORTS-1:0] tree_keys;
+  key_t   [PORTS-1:0] tree_keys_q;
   // Only the residual field of the minimum is needed, as the weight
   /* verilator lint_off UNUSEDSIGNAL */
   key_t               tree_key;
@@ -262,7 +260,7 @@ module eo_schedule_engine #(
   always_comb begin
     for (int column = 0; column < PORTS; column++) begin
       placed[column] = pair_q[column].demand - pair_q[column].unreserved;
-      key[column].absent = 1'b0;
+      key[column].absent = !candidate[column];
       key[column].piece = placed[column] < pair_q[column].unreserved ? placed[column] :
           pair_q[column].unreserved;
       key[column].residual = pair_q[column].residual;
@@ -270,13 +268,18 @@ module eo_schedule_engine #(
     end
   end
 
-  always_ff @(posedge clk) key_q <= key;
-
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int column = 0; column < PORTS; column++) begin
-      tree_keys[column] = key_q[column];
-      if (state_q == STATE_WEIGHT) tree_keys[column].piece = '0;
-      else tree_keys[column].absent = !candidate_q[column];
+      if (state_q == STATE_CANDIDATE) begin
+        tree_keys_q[column] <= key[column];
+      end else if (state_q == STATE_GATHER) begin
+        tree_keys_q[column] <= '{
+            absent: 1'b0,
+            piece: '0,
+            residual: pair_q[column].residual,
+            row: match_row_q[column]
+        };
+      end
     end
   end
 
@@ -286,7 +289,7 @@ module eo_schedule_engine #(
       .STAGE_LEVELS(TREE_STAGE_LEVELS)
   ) u_tree (
       .clk      (clk),
-      .keys     (tree_keys),
+      .keys     (tree_keys_q),
       .min_key  (tree_key),
       .min_index(tree_index)
   );
@@ -451,7 +454,7 @@ module eo_schedule_engine #(
         end
 
         STATE_PICK: begin
-          state_q <= row_matched == '1 ? STATE_SETTLE : STATE_SEARCH;
+          state_q <= row_matched == '1 ? STATE_GATHER : STATE_SEARCH;
         end
 
         STATE_SEARCH: begin
@@ -474,7 +477,7 @@ module eo_schedule_engine #(
           else if (walk_level_q != LEVEL_W'(1)) state_q <= STATE_CANDIDATE;
         end
 
-        STATE_SETTLE: state_q <= STATE_WEIGHT;
+        STATE_GATHER: state_q <= STATE_WEIGHT;
 
         STATE_WEIGHT: begin
           if (wait_q == '0) state_q <= STATE_COUNT;
@@ -504,6 +507,7 @@ module eo_schedule_engine #(
     if (search_found) begin
       walk_column_q  <= end_column;
       walk_level_q   <= level_q;
+      walk_set_q     <= level_columns_q[index_t'(level_q-LEVEL_W'(2))];
       apply_row_q    <= free_row_q;
       apply_column_q <= end_column;
       apply_last_q   <= level_q == LEVEL_W'(1);
@@ -513,15 +517,14 @@ module eo_schedule_engine #(
       apply_last_q   <= 1'b0;
       walk_column_q  <= tree_index;
       walk_level_q   <= walk_level_q - 1'b1;
+      walk_set_q     <= level_columns_q[index_t'(walk_level_q-LEVEL_W'(3))];
     end else if (apply && !apply_last_q && walk_level_q == LEVEL_W'(1)) begin
       apply_row_q    <= free_row_q;
       apply_column_q <= walk_column_q;
       apply_last_q   <= 1'b1;
     end
 
-    if (state_q == STATE_CANDIDATE) candidate_q <= candidate;
-
-    if (state_q == STATE_CANDIDATE || state_q == STATE_SETTLE) wait_q <= WAIT_W'(TREE_LATENCY);
+    if (state_q == STATE_CANDIDATE || state_q == STATE_GATHER) wait_q <= WAIT_W'(TREE_LATENCY);
     else if (wait_q != '0) wait_q <= wait_q - 1'b1;
   end
 
