@@ -8,7 +8,8 @@ Each mutant is applied to its own copy of the sources under BUILD/mutants and
 run against the test named in its row. A mutant is killed when that test
 ends in FAIL, which includes an assertion stop and the testbench's cycle
 watchdog. A build error or a wall-clock timeout is reported and counts as
-not killed. With --find, a row whose test is '-' is run against the candidate
+not killed, and only a test whose own log in the main tree ends in PASS can
+kill. With --find, a row whose test is '-' is run against the candidate
 tests in order and the first test that kills it is written back.
 """
 
@@ -98,6 +99,11 @@ def run_test(source, test, timeout):
     return "killed" if verdict.startswith("FAIL") else "survived"
 
 
+def baseline_passes(test):
+    log = ROOT / log_target(test)
+    return log.exists() and log.read_text().strip().splitlines()[-1].startswith("PASS")
+
+
 def run_row(row, build, find, timeout):
     source, problem = prepare(row, build)
     if problem:
@@ -110,6 +116,11 @@ def run_row(row, build, find, timeout):
         return row, "untested", "no catching test recorded"
     outcome = "survived"
     for test in tests:
+        # A kill counts only against a test that passes on the sources as they are
+        if not baseline_passes(test):
+            if not find:
+                return row, "no-baseline", test
+            continue
         outcome = run_test(source, test, timeout)
         if outcome == "killed":
             return row, "killed", test
