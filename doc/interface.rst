@@ -166,7 +166,10 @@ cell of slot t + 4 that arrives at offset 0 writes its tag in cycle T + 40 and
 its beat j in cycle T + 40 + j. Each beat is therefore read in the cycle
 before it can be overwritten, and the tag is read in the last cycle in which
 it still belongs to slot t. A valid gap seen by cycle T + 39 clears the tag
-and so removes the cell.
+and so removes the cell. The tag read in cycle T + 40 also clears the tag,
+unless the cell of slot t + 4 writes it in the same cycle. A stamp therefore
+never finds an old tag when its position comes round again after 2^16
+frames.
 
 4.4 Cycle budget
 ----------------
@@ -230,7 +233,8 @@ position in the window. It is then written to its deskew entry when all of
 the following hold, and dropped and counted as a drop otherwise:
 
 * its type is TDM or best effort (idle cells are counted as good and never
-  stored),
+  stored, and neither idle cells nor cells of unknown type are window-checked
+  or raise a skew alarm),
 * its stamp lies in the receive window (otherwise the early or late alarm is
   raised as well),
 * its entry does not already hold a valid tag with the same stamp.
@@ -288,7 +292,7 @@ of the following hold, and refused with PSLVERR otherwise:
 
 An arm refused for the last reason alone also sets SWITCH_MISSED. An arm in
 the last slot of frame F is therefore refused, and an arm in the last slot of
-frame F - 1 is accepted while G + 3 < SLOTS.
+frame F - 1 is accepted while G + 3 is at most SLOTS.
 
 The switch is committed in cycle 0 of the timer slot whose scheduler position
 is (F + 1, 0), if it is armed in that cycle. From then on the credit
@@ -330,7 +334,9 @@ other case the output sends an idle cell. A reserved output without a cell
 counts a missing reserved cell. A best-effort output without a cell counts an
 unused grant and returns the credit to the output's pool. A best-effort grant
 to an output that is disabled or in port reset at cycle T(t) + 34 is treated
-in the same way, so its credit is returned.
+in the same way, so its credit is returned. A grant to an output that the row
+also reserves is treated as unused, and the reserved mode wins. At reduced
+port counts a select of PORTS or above never forwards a cell.
 
 7.2 Transmit header
 -------------------
@@ -376,7 +382,14 @@ latched and ENGINE_DONE is raised. A demand whose row or column sums over
 1,008 stops the engine with DEMAND_ERROR and the offending line in
 ERROR_INDEX, and leaves both banks as they were. An abort stops the engine and
 the spreader, leaves the shadow not valid, and BUSY falls once the spreader
-has stopped.
+has stopped. An abort in the cycle of the last shadow write wins, so the run
+does not complete. An internal error stops the engine and the spreader in the
+same way, and the shadow is then partly written and not valid.
+
+DEMAND reads and writes are refused while the engine is busy. The demand
+entries are not reset, so software writes every entry before a start. A
+write of ENGINE_CTRL with START and ABORT both set follows the rules of START
+and only starts.
 
 A full 32 x 32 demand completes within 4,000,000 cycles in at most 994
 permutations.
@@ -523,7 +536,7 @@ GRANT_LEAD            see section 9.3
 FRAME_LOAD            CTRL.ENABLE set, or a switch is armed or draining
 ENGINE_CTRL.START     the engine is busy, or a switch is armed or draining
 ENGINE_CTRL.ABORT     never (no effect while idle)
-DEMAND                the engine is busy
+DEMAND (also reads)   the engine is busy
 CREDIT_INIT           CTRL.BE_ENABLE set, or the ring holds a grant
 ===================== ==========================================================
 

@@ -101,6 +101,7 @@ module eo_calendar_store #(
   logic      [FRAME_W-1:0] next_switch_frame;
   position_t               lead_offset;
   position_t               boundary_distance;
+  position_t               boundary_before;
   position_t               pre_swap_position;
 
   // Commit position
@@ -118,9 +119,11 @@ module eo_calendar_store #(
   assign op_commit_valid = host.ctrl_req && host.ctrl_op == CTRL_COMMIT_VALID;
   assign op_switch_frame = host.ctrl_req && host.ctrl_op == CTRL_SWITCH_FRAME;
 
-  // Arm window, half-range distance from the scheduler to (F + 1, 0)
+  // Arm window: the scheduler is at most half the position range before
+  // (F, SLOTS - 1), so the distance to (F + 1, 0) is 1 to half the range
   assign boundary_distance = commit_position_q - timer_position;
-  assign boundary_ahead = boundary_distance != '0 && !boundary_distance[POSITION_W-1];
+  assign boundary_before = boundary_distance - 1'b1;
+  assign boundary_ahead = !boundary_before[POSITION_W-1];
 
   // Decisions
   assign commit_now = armed_q && xbar_cycle && timer_position == commit_position_q;

@@ -101,7 +101,7 @@ module eo_calendar_store_checker #(
 
   // Arm rules recomputed from the scheduler position
   assign arm_distance = boundary - sched_position;
-  assign arm_position_late = arm_distance == '0 || arm_distance >= HALF_RANGE;
+  assign arm_position_late = arm_distance == '0 || arm_distance > HALF_RANGE;
   assign arm_expected = shadow_valid && !engine_busy && !armed && !draining;
 
   // Control slots of the presented rows

@@ -267,6 +267,17 @@ module eo_rx_port #(
   // ==========================================================================
   // Deskew tags
   // ==========================================================================
+  // The tag check consumes the tag, because the same stamp comes round again
+  // after 2^16 frames and a tag left valid would send its old cell again.
+
+  logic [POSITION_W-1:0] check_position;
+  logic [   ENTRY_W-1:0] check_entry;
+  logic                  tag_check;
+
+  assign check_position = timer_position - POSITION_W'(CHECK_BEHIND);
+  assign check_entry    = check_position[ENTRY_W-1:0];
+  assign tag_check      = timer_cycle == CYCLE_W'(CHECK_CYCLE);
+
 
   always_ff @(posedge clk) begin
     if (!rst_n || !rx_active) begin
@@ -275,6 +286,7 @@ module eo_rx_port #(
       for (int entry = 0; entry < DESKEW_CELLS; entry++) begin
         if (cell_write && stamp_entry == ENTRY_W'(entry)) tag_valid_q[entry] <= 1'b1;
         else if (gap && write_entry_q == ENTRY_W'(entry)) tag_valid_q[entry] <= 1'b0;
+        else if (tag_check && check_entry == ENTRY_W'(entry)) tag_valid_q[entry] <= 1'b0;
       end
     end
   end
@@ -327,12 +339,8 @@ module eo_rx_port #(
   // Tag check and cell output
   // ==========================================================================
 
-  logic [POSITION_W-1:0] check_position;
-  logic [   ENTRY_W-1:0] check_entry;
-  logic                  check_hit;
+  logic check_hit;
 
-  assign check_position = timer_position - POSITION_W'(CHECK_BEHIND);
-  assign check_entry = check_position[ENTRY_W-1:0];
   assign check_hit = rx_active && tag_valid_q[check_entry] &&
       tag_position_q[check_entry] == check_position;
 
@@ -342,8 +350,8 @@ module eo_rx_port #(
       cell_present <= 1'b0;
       cell_type    <= CELL_IDLE;
     end else begin
-      cell_first <= timer_cycle == CYCLE_W'(CHECK_CYCLE);
-      if (timer_cycle == CYCLE_W'(CHECK_CYCLE)) begin
+      cell_first <= tag_check;
+      if (tag_check) begin
         cell_present <= check_hit;
         cell_type    <= check_hit ? tag_type_q[check_entry] : CELL_IDLE;
       end

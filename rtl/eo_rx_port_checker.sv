@@ -250,6 +250,7 @@ module eo_rx_port_checker #(
   logic                                    past_ram_write_q;
   logic [  RAM_ADDR_W-1:0]                 past_ram_address_q;
   logic                                    past_check_now_q;
+  logic [                 ENTRY_W-1:0] past_check_entry_q;
   logic                                    past_check_hit_q;
   logic [      TYPE_W-1:0]                 past_check_type_q;
   logic                                    past_present_q;
@@ -276,6 +277,7 @@ module eo_rx_port_checker #(
     past_ram_write_q   <= ram_write;
     past_ram_address_q <= ram_write_address;
     past_check_now_q   <= check_now;
+    past_check_entry_q <= check_stamp[ENTRY_W-1:0];
     past_check_hit_q   <= check_hit;
     past_check_type_q  <= check_type;
     past_present_q     <= cell_present;
@@ -342,10 +344,16 @@ module eo_rx_port_checker #(
         past_valid_q && stored_here |->
         tag_valid_q[entry] && tag_position_q[entry] == past_stamp_q);
 
-    a_tag_cleared_by_gap :
+    a_tag_cleared_by_gap_or_check :
     assert property (@(posedge clk) disable iff (!rst_n)
         past_valid_q && past_valid_tags_q[entry] && !tag_valid_q[entry] |->
-        !past_active_q || (past_gap_q && past_gap_entry_q == ENTRY_W'(entry)));
+        !past_active_q || (past_gap_q && past_gap_entry_q == ENTRY_W'(entry)) ||
+        (past_check_now_q && past_check_entry_q == ENTRY_W'(entry)));
+
+    a_check_consumes_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q && past_check_now_q && past_check_entry_q == ENTRY_W'(entry) &&
+        !stored_here |-> !tag_valid_q[entry]);
 
     a_gap_clears_tag :
     assert property (@(posedge clk) disable iff (!rst_n)

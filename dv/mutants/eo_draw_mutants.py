@@ -97,7 +97,7 @@ def main():
     rows = TABLE.read_text().splitlines() if TABLE.exists() else []
     if not rows:
         rows = [NOTE, "id\tunit\tfile\tline\toperator\told\tnew\ttest"]
-    next_id = sum(1 for row in rows if row.startswith("M"))
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows if row.startswith("M")] + [0])
 
     control, data = [], []
     for path in args.files:

@@ -70,13 +70,18 @@ def prepare(row, build):
     (source / "build").mkdir()
     (source / "build" / "cases").symlink_to((build / "cases").resolve())
 
+    # Edits above the line may move it, so a line that has moved is found by
+    # its text, and only a line that is gone or no longer unique drops out
     path = source / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
+    if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
+        matches = [index + 1 for index, text in enumerate(lines)
+                   if text.split("//")[0].strip() == row["old"]]
+        if len(matches) != 1:
+            return None, f"the old text of line {number} of {row['file']} is gone"
+        number = matches[0]
     text = lines[number - 1]
-    code = text.split("//")[0]
-    if code.strip() != row["old"]:
-        return None, f"line {number} of {row['file']} no longer holds the old text"
     lines[number - 1] = text.replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     return source, None
