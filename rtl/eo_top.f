@@ -33,6 +33,7 @@ rtl/eo_counters.sv
 rtl/eo_interrupts.sv
 rtl/eo_csr.sv
 rtl/eo_top.sv
+rtl/eo_top_checker.sv
 rtl/eo_rx_port_checker.sv
 rtl/eo_calendar_store_checker.sv
 rtl/eo_crossbar_checker.sv

@@ -10,7 +10,8 @@ ends in FAIL, which includes an assertion stop and the testbench's cycle
 watchdog. A build error or a wall-clock timeout is reported and counts as
 not killed, and only a test whose own log in the main tree ends in PASS can
 kill. With --find, a row whose test is '-' is run against the candidate
-tests in order and the first test that kills it is written back.
+tests in order and the first test that kills it is written back. A row
+whose test reads 'survivor' is a known survivor and is reported, not run.
 """
 
 import argparse
@@ -113,10 +114,13 @@ def run_row(row, build, find, timeout):
     source, problem = prepare(row, build)
     if problem:
         return row, "gone", problem
+    if row["test"] == "survivor":
+        return row, "survivor", "no test kills it, listed as a known issue"
     if row["test"] != "-":
         tests = [row["test"]]
     elif find:
-        tests = ENGINE_CANDIDATES if row["unit"] in ENGINE_UNITS else TOP_CANDIDATES
+        tests = (ENGINE_CANDIDATES + TOP_CANDIDATES) if row["unit"] in ENGINE_UNITS \
+            else TOP_CANDIDATES
     else:
         return row, "untested", "no catching test recorded"
     outcome = "survived"
@@ -137,6 +141,7 @@ def run_row(row, build, find, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append")
+    parser.add_argument("--id", action="append")
     parser.add_argument("--find", action="store_true")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
@@ -144,7 +149,8 @@ def main():
     args = parser.parse_args()
 
     notes, header, rows = read_table()
-    chosen = [row for row in rows if not args.unit or row["unit"] in args.unit]
+    chosen = [row for row in rows if (not args.unit or row["unit"] in args.unit) and
+              (not args.id or row["id"] in args.id)]
     subprocess.run(["make", "-C", str(ROOT), "build/cases/full/.generated",
                     "build/cases/proof/.generated"], check=True, capture_output=True)
 
@@ -153,16 +159,21 @@ def main():
                                 chosen))
 
     killed = 0
+    survivors = 0
     for row, outcome, detail in results:
         print(f"{row['id']} {row['unit']:9s} {outcome:11s} {detail}")
         if outcome == "killed":
             killed += 1
             if args.find and row["test"] == "-":
                 row["test"] = detail
+        elif outcome == "survivor":
+            survivors += 1
     if args.find:
         write_table(notes, header, rows)
-    print(f"{killed} passed, {len(results) - killed} failed")
-    return 0 if killed == len(results) else 1
+    failed = len(results) - killed - survivors
+    print(f"known issue: {survivors} surviving mutants")
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":

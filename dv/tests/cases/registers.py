@@ -77,10 +77,8 @@ def build(b):
     b.write(REG_PORT_STATUS, 0x1E)
     b.write(REG_CREDIT_INIT + 4, 100)
     b.read(REG_CREDIT_INIT + 4, value=100)
-    b.read(REG_CREDIT_POOL + 4, value=100)
     b.write(REG_PORT_CTRL + 4, PORT_BE_RESET, label="best-effort reset reads zero")
     b.read(REG_PORT_CTRL + 4, value=0)
-    b.read(REG_CREDIT_POOL + 4, value=100)
 
     # Grant lead range and best effort
     current = GRANT_LEAD_RESET

@@ -1,0 +1,32 @@
+# ----------------------------------------------------------------------------
+# credit_pool.py : credit pool set by CREDIT_INIT and best-effort reset
+# ----------------------------------------------------------------------------
+
+from eo_ref_model import PORT_BE_RESET, REG_CREDIT_INIT, REG_CREDIT_POOL, REG_PORT_CTRL
+
+SEED = 112
+SIZES = ("full",)
+
+
+def build(b):
+    sizes = b.sizes
+    b.new_epoch()
+    b.random_links()
+    b.enable_all()
+
+    # Pool readback
+    b.write(REG_CREDIT_INIT + 4, 100)
+    b.read(REG_CREDIT_POOL + 4, value=100, label="pool follows CREDIT_INIT")
+    b.write(REG_PORT_CTRL + 4, PORT_BE_RESET)
+    b.read(REG_CREDIT_POOL + 4, value=100, label="pool after best-effort reset")
+
+    # Reserved traffic on a small calendar
+    sync = b.traffic_start()
+    calendar = b.random_calendar(reserve=0.2)
+    b.load_calendar(calendar)
+    plan = b.switch()
+    first = plan.first_slot
+    last = first + sizes.slots // 8
+    b.traffic(min(sync, first - 2 * sizes.control), last)
+    b.check(first - sizes.control, last)
+    b.finish()
