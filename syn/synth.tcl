@@ -36,7 +36,14 @@ set abc_libs ""
 foreach lib $cell_libs {
   append abc_libs " -liberty $lib"
 }
-eval abc -D 2500 $abc_libs -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
+# The flow's speed script buffers and sizes, so high-fanout enables reach
+# timing with a buffer tree instead of one overloaded gate
+set constraints [open $out/abc.constr w]
+puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constraints "set_load 3.898"
+close $constraints
+eval abc -D 2500 -script $::env(FLOW_HOME)/scripts/abc_speed.script -constr $out/abc.constr \
+  $abc_libs -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
 setundef -zero
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
