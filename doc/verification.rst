@@ -52,9 +52,9 @@ therefore writes every data row before its first switch.
 2.2 Build switches
 ------------------
 
-Three units are not built yet. Each one is a switch at the top of the model,
-so the expectations change in one place when the unit is added. The switches
-are listed in the following table.
+The credit scheduler is not built yet. Each unit that was added late is a
+switch at the top of the model, so the expectations change in one place when
+the unit is added. The switches are listed in the following table.
 
 =================== ======= ===================================================
 Switch              Value   Effect while clear
@@ -62,10 +62,12 @@ Switch              Value   Effect while clear
 scheduler_built     False   No grant exists. Every free output sends idle, RV
                             and GR are clear, and port, count, credit and lead
                             of every transmit header are zero
-engine_built        False   ENGINE_STATUS, ENGINE_CYCLES and PERM_COUNT read
+engine_built        True    ENGINE_STATUS, ENGINE_CYCLES and PERM_COUNT read
                             zero, ENGINE_CTRL.START and every DEMAND access
                             are refused
-counters_built      False   Every COUNTER access is refused
+counters_built      True    Every COUNTER access is refused. While set, a
+                            counter access completes and its value is not
+                            checked
 =================== ======= ===================================================
 
 With a switch set, the model refuses to write a case that needs the missing
@@ -115,6 +117,54 @@ Arm margin          256 + 1/8 Cycles plus an eighth of the estimated load
 
 The stimulus marks every exact access that relies on the allowance with a
 comment.
+
+2.5 Engine runs
+---------------
+
+At an accepted START the model runs the schedule engine reference model
+(``dv/model/eo_schedule_model.py``) on the demand entries written so far, and
+every entry must have been written. The run then ends in a cycle that the
+specification does not fix, so the model carries an interval for the end. An
+access decided inside that interval must give the same response and leave the
+same state whichever side of the end it falls on, and the generator stops
+otherwise. An ``irqwait`` for ENGINE_DONE or DEMAND_ERROR applies the end at
+once, because the driver continues only after the interrupt. The bounds of
+the interval are given in the following table.
+
+==================== ============== ==============================================
+End                  Bound          Reason
+==================== ============== ==============================================
+Earliest completion  1,336 cycles   1,008 shadow writes at six per slot, less one
+                                    slot for a start in mid-slot
+Latest completion    300,000        Test limit, far below the 4,000,000 of the
+                                    target, so the cases stay short. A longer
+                                    run fails the case
+Demand error         irqwait limit  Not specified, so the case sets it (8,192
+                                    cycles in ``engine_demand_error``)
+Abort                100,000        Settle limit of the engine testbench
+==================== ============== ==============================================
+
+While the engine is busy, ENGINE_STATUS reads BUSY and the bits of the last
+run are known only where they were clear, because the specification does not
+say whether START clears them. Every shadow row that the run changes is
+unknown from START to completion, and it stays unknown after an abort.
+ENGINE_CYCLES is checked only to lie below 2^19, which holds for any run
+within the limit.
+
+START is written in an exact cycle after the slowest legal completion of the
+1,024 DEMAND writes before it, not with the allowance of section 2.4, because
+the refusals and the abort of a case are placed from its cycle.
+
+An arm after an engine run cannot be exact. SWITCH_FRAME is set to the frame
+after the one that holds the scheduler position of the latest possible arm
+decision, so the arm is accepted for any completion cycle and leaves at least
+one frame before the cut-off. The stimulus gives the latest decision, the
+cut-off and the margin in a comment. A case that switches to an engine
+calendar therefore runs for more than 300,000 cycles.
+
+The audit of section 6 rebuilds the calendar of an accepted START from the
+accepted DEMAND writes with the schedule engine reference model, and an
+accepted ABORT leaves that shadow unknown.
 
 3 Test Files
 ============
@@ -239,75 +289,102 @@ Every case enables the element and every port, starts line-card traffic
 until every link is in SYNC, loads a shadow calendar through CAL_DATA and
 CAL_ACCESS over every data row, marks it valid, writes SWITCH_FRAME and arms
 in an exact cycle. TDM traffic then runs on every port in every data slot.
-Line cards send nothing in control slots. The case definitions are in
-``dv/tests/cases`` and each carries its own fixed seed.
+Line cards send nothing in control slots. The cases whose names start with
+``engine_`` write all 1,024 DEMAND entries instead, start the engine and
+switch to the calendar it writes, as described in section 2.5. The case
+definitions are in ``dv/tests/cases`` and each carries its own fixed seed.
 
 The cases are listed in the following table.
 
-==================== ========== ==================================================== ==============
-Case                 Sizes      Checks                                               Review item
-==================== ========== ==================================================== ==============
-``basic``            full,      Random calendar with about 60 % reserved, random     DR-8 (proof)
-                     proof      link offsets 0 to 24, two frames after the switch
-``full_port``        full       Output 0 from one input in all 1,008 data slots
-                                beside sparse outputs
-``skew_limit``       full       Links at offsets 0 and 24 in one run, a link at      DR-1
-                                offset 32 with every cell dropped and SKEW_LATE
-                                read, a link at -8 with SKEW_EARLY read, other
-                                ports unaffected
-``switch_last_slot`` full       Arm in the last slot of frame F - 1 switches at the  DR-2
-                                end of F with every cell on both sides checked. Arm
-                                in the last slot of the next frame is refused,
-                                sets SWITCH_MISSED and no switch follows
-``switch_wrap``      full       FRAME_LOAD below 2^16, arm in the last cycle before  DR-2
-                                the cut-off of frame 65535 (commit in the next
-                                cycle) and a switch across the wrap. Arm for the
-                                current frame plus 40,000 refused as passed
-``drain``            full       Row write, second arm and SWITCH_FRAME refused       DR-3, SR-4,
-                                while draining, GRANT_LEAD refused while armed,      SR-6
-                                row write in the first cycle after SWITCH_DONE
-                                raises ``irq`` accepted and read back, every
-                                reserved cell of the last old frame checked
-``crc_delineation``  full       Isolated CRC errors, six bad headers that keep
-                                SYNC, seven bad headers with a junk burst and
-                                recovery after six good ones, an idle cell with a
-                                bad CRC as the seventh bad header,
-                                DELINEATION_LOSS read and cleared
-``gap``              full       Gaps before beat 1 and beat 7 (at offset 24),
-                                duplicate stamps, a duplicate after a gap, best
-                                effort, idle and unknown types in data slots,
-                                ignored slot bits 15:10
-``port_reset``       full       PORT_RESET of one port for six slots under
-                                traffic, access in the first cycle after the
-                                release, resynchronisation
-``rst_n``            full       ``rst_n`` under traffic, access in cycle 0 of the
-                                new epoch, reset values, idle outputs with no
-                                calendar, new load and switch
-``registers``        full       ID, CONFIG, reset values, unmapped and read-only     DR-6 (range)
-                                addresses, engine and counter refusals, the
-                                refusals of the register rules that apply without
-                                the engine and the credit scheduler
-==================== ========== ==================================================== ==============
+======================== ========== ==================================================== ==============
+Case                     Sizes      Checks                                               Review item
+======================== ========== ==================================================== ==============
+``basic``                full,      Random calendar with about 60 % reserved, random     DR-8 (proof)
+                         proof      link offsets 0 to 24, two frames after the switch
+``full_port``            full       Output 0 from one input in all 1,008 data slots
+                                    beside sparse outputs
+``skew_limit``           full       Links at offsets 0 and 24 in one run, a link at      DR-1
+                                    offset 32 with every cell dropped and SKEW_LATE
+                                    read, a link at -8 with SKEW_EARLY read, other
+                                    ports unaffected
+``switch_last_slot``     full       Arm in the last slot of frame F - 1 switches at the  DR-2
+                                    end of F with every cell on both sides checked. Arm
+                                    in the last slot of the next frame is refused,
+                                    sets SWITCH_MISSED and no switch follows
+``switch_wrap``          full       FRAME_LOAD below 2^16, arm in the last cycle before  DR-2
+                                    the cut-off of frame 65535 (commit in the next
+                                    cycle) and a switch across the wrap. Arm for the
+                                    current frame plus 40,000 refused as passed
+``drain``                full       Row write, second arm and SWITCH_FRAME refused       DR-3, SR-4,
+                                    while draining, GRANT_LEAD refused while armed,      SR-6
+                                    row write in the first cycle after SWITCH_DONE
+                                    raises ``irq`` accepted and read back, every
+                                    reserved cell of the last old frame checked
+``crc_delineation``      full       Isolated CRC errors, six bad headers that keep
+                                    SYNC, seven bad headers with a junk burst and
+                                    recovery after six good ones, an idle cell with a
+                                    bad CRC as the seventh bad header,
+                                    DELINEATION_LOSS read and cleared
+``gap``                  full       Gaps before beat 1 and beat 7 (at offset 24),
+                                    duplicate stamps, a duplicate after a gap, best
+                                    effort, idle and unknown types in data slots,
+                                    ignored slot bits 15:10
+``port_reset``           full       PORT_RESET of one port for six slots under
+                                    traffic, access in the first cycle after the
+                                    release, resynchronisation
+``rst_n``                full       ``rst_n`` under traffic, access in cycle 0 of the
+                                    new epoch, reset values, idle outputs with no
+                                    calendar, new load and switch
+``registers``            full       ID, CONFIG, reset values, unmapped and read-only     DR-6 (range)
+                                    addresses, engine and counter refusals, the
+                                    refusals of the register rules that apply without
+                                    the engine and the credit scheduler
+``credit_pool``          full       CREDIT_POOL follows a CREDIT_INIT write and a
+                                    best-effort reset, with reserved traffic on a
+                                    small calendar (fails until the credit scheduler
+                                    is built)
+``engine_switch``        full       Random full demand (seed 7) written through DEMAND,
+                                    START, ENGINE_DONE by ``irqwait``, ENGINE_STATUS,
+                                    PERM_COUNT, ENGINE_CYCLES below 2^19 and
+                                    SHADOW_VALID read, arm after the latest
+                                    completion, two frames on the engine calendar
+``engine_full_port``     full       Directed ``full_port`` demand (input 5 to output 9
+                                    in all 1,008 data slots beside sparse demand)
+                                    through the engine, switch, one frame checked
+``engine_demand_error``  full       Row 17 and then column 22 summing to 1,009 while
+                                    calendar A is active. DEMAND_ERROR with
+                                    ERROR_INDEX 17 and 54, SHADOW_VALID clear, arm
+                                    refused without SWITCH_MISSED, shadow and active
+                                    rows read back, traffic on A checked throughout
+``engine_busy_rules``    full       DEMAND write and read, shadow row write, second      DR-4
+                                    START, ARM and COMMIT_VALID refused while BUSY,
+                                    ABORT, then BUSY and SHADOW_VALID clear, restart
+                                    and switch to the ``single_perm`` calendar
+======================== ========== ==================================================== ==============
 
 The generator gives the following figures for the seeds in the case files.
 Records are counted over all checked windows.
 
-==================== ======== ========= ======== ======== ======== ========
-Case                 Cycles   Accesses  Refused  Data     Idle     Any
-==================== ======== ========= ======== ======== ======== ========
-``basic``            65,616   9,103     0        38,586   34,533   1,121
-``basic`` (proof)    976      36        0        72       205      29
-``full_port``        25,176   1,399     0        4,386    38,045   1,121
-``skew_limit``       24,656   1,664     0        18,733   21,618   1,121
-``switch_last_slot`` 50,776   3,278     1        42,675   29,293   0
-``switch_wrap``      32,848   1,667     1        39,006   34,114   1,248
-``drain``            36,952   3,271     6        28,648   20,792   0
-``crc_delineation``  24,656   1,644     0        22,185   18,166   1,121
-``gap``              24,656   1,682     0        22,179   18,172   1,121
-``port_reset``       20,568   1,663     0        11,157   12,802   1,157
-``rst_n``            39,515   3,337     1        14,942   25,218   1,632
-``registers``        18,520   1,802     62       4,953    9,671    0
-==================== ======== ========= ======== ======== ======== ========
+======================== ========== ========= ======== ======== ======== ========
+Case                     Cycles     Accesses  Refused  Data     Idle     Any
+======================== ========== ========= ======== ======== ======== ========
+``basic``                65,616     9,103     0        38,586   34,533   1,121
+``basic`` (proof)        976        36        0        72       205      29
+``full_port``            25,176     1,399     0        4,386    38,045   1,121
+``skew_limit``           24,656     1,664     0        18,733   21,618   1,121
+``switch_last_slot``     50,776     3,278     1        42,675   29,293   0
+``switch_wrap``          32,848     1,667     1        39,006   34,114   1,248
+``drain``                36,952     3,271     6        28,648   20,792   0
+``crc_delineation``      24,656     1,644     0        22,185   18,166   1,121
+``gap``                  24,656     1,682     0        22,179   18,172   1,121
+``port_reset``           20,568     1,663     0        11,157   12,802   1,157
+``rst_n``                39,515     3,337     1        14,942   25,218   1,632
+``registers``            18,520     1,802     62       4,953    9,671    0
+``engine_switch``        4,046,928  1,068     0        60,882   12,230   1,184
+``engine_full_port``     4,039,256  1,066     0        1,665    35,231   0
+``engine_demand_error``  72,528     3,870     2        134,481  91,823   0
+``engine_busy_rules``    4,145,752  1,084     6        34,272   2,624    0
+======================== ========== ========= ======== ======== ======== ========
 
 Most ``any`` records lie in the first slots of an epoch, where the enables of
 32 ports follow one another without exact cycles.
@@ -363,8 +440,14 @@ The following points are not covered by these cases:
 
 * Partial write strobes cannot be expressed, because the stimulus always
   drives PSTRB 0xF.
-* Best effort, grants, credits, the schedule engine and the counters wait for
-  their units, as described in section 2.2.
+* Best effort, grants, credits and the counters wait for their units, as
+  described in section 2.2.
+* The refusals while busy and the abort fall within the first 1,336 cycles
+  after START, the only span in which BUSY is certain. The abort may therefore
+  come before the spreader has written a row, and the arm is not tried
+  between the end of the decomposition and the last shadow write.
+* A demand error that takes longer than the ``irqwait`` limit of its case
+  fails the case, although the specification gives no limit.
 * ACTIVE_BANK is masked while no calendar is active, because its value is not
   specified then.
 * Reads of fields wider than their register (SWITCH_FRAME above bit 15,

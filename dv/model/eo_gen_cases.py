@@ -13,6 +13,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import eo_ref_model as model  # noqa: E402
+import eo_schedule_model as schedule  # noqa: E402
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
@@ -130,6 +131,44 @@ class CaseBuilder:
         self.estimate = rise + 4
         self.worst = rise + 4
         self.anchor = rise
+
+    def irqwait_engine(self, limit, label=""):
+        """Wait for an engine interrupt that may come as late as limit."""
+        self.irqwait(limit, limit, label=label)
+
+    def load_demand(self, demand, label="demand"):
+        for index, value in enumerate(np.ravel(demand)):
+            self.write(model.REG_DEMAND + 4 * index, int(value),
+                       label=label if not index else "")
+
+    def start_engine(self, label="start the engine"):
+        """Exact START after the slowest legal completion of the queued accesses.
+
+        A DEMAND write can take longer than the register allowance, and the
+        refusals and the abort that follow START are placed from its cycle.
+        """
+        cycle = self.worst + 1
+        self.write(model.REG_ENGINE_CTRL, model.ENGINE_START, cycle=cycle, exact=True,
+                   expect="ok", label=label)
+        return cycle
+
+    def arm_after_engine(self, label="arm for the engine calendar"):
+        """SWITCH_FRAME and an arm that holds for the latest engine end.
+
+        F is the frame after the one that holds the scheduler position of the
+        latest arm decision, so at least one frame of margin is left before
+        the cut-off. Returns the plan and the margin in cycles.
+        """
+        sizes = self.sizes
+        latest = self.worst + 2 * WORST_ACCESS
+        frame = (self.sched_position(latest) // sizes.slots + 1) % model.FRAME_MODULUS
+        cutoff = (self.cutoff_slot(frame, latest) + 1) * model.SLOT_CYCLES - 1
+        margin = cutoff - latest
+        self.write(model.REG_SWITCH_FRAME, frame)
+        self.write(model.REG_SWITCH_CTRL, model.SWITCH_ARM, expect="ok",
+                   label=f"{label}, latest decision {latest}, cut-off {cutoff}, "
+                         f"margin {margin} cycles")
+        return self.plan(frame, latest), margin
 
     def enable_all(self):
         self.write(model.REG_CTRL, model.CTRL_ENABLE, label="enable the element")
@@ -363,17 +402,36 @@ def _read_stim(stim_path):
 
 
 def _calendars(sizes, apb):
-    """Switches rebuilt from the accepted register writes alone."""
+    """Switches rebuilt from the accepted register writes alone.
+
+    An accepted START fills the shadow with the calendar that the schedule
+    model computes from the accepted DEMAND writes, and an accepted ABORT of
+    a started run leaves the shadow unknown.
+    """
     cal_data = [0] * 32
     banks = [dict(), dict()]
     shadow = 0
     switch_frame = 0
     switches = []
+    demand = np.zeros(32 * 32, dtype=np.int64)
+    started = False
     for words in apb:
         if words[2] != "W" or words[6] != "ok":
             continue
         address, data = _number(words[3]), _number(words[4])
-        if model.REG_CAL_DATA <= address < model.REG_CAL_DATA + 32:
+        if model.REG_DEMAND <= address < model.REG_DEMAND + 4 * demand.size:
+            demand[(address - model.REG_DEMAND) // 4] = data & 0x3FF
+        elif address == model.REG_ENGINE_CTRL and data & model.ENGINE_START:
+            result = schedule.run(demand.reshape(32, 32))
+            if result.status == schedule.STATUS_OK:
+                rows = result.calendar.row_bytes()
+                for row in sizes.data_rows():
+                    banks[shadow][row] = [int(v) for v in rows[row]]
+                started = True
+        elif address == model.REG_ENGINE_CTRL and data & model.ENGINE_ABORT and started:
+            banks[shadow] = dict()
+            started = False
+        elif model.REG_CAL_DATA <= address < model.REG_CAL_DATA + 32:
             for byte in range(4):
                 cal_data[address - model.REG_CAL_DATA + byte] = data >> 8 * byte & 0x9F
         elif address == model.REG_CAL_ACCESS and data & model.CAL_WRITE:
@@ -384,6 +442,7 @@ def _calendars(sizes, apb):
             boundary = (switch_frame + 1) % model.FRAME_MODULUS * sizes.slots
             switches.append((boundary, dict(banks[shadow])))
             shadow = 1 - shadow
+            started = False
     return switches
 
 

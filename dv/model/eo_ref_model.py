@@ -5,10 +5,14 @@
 
 import argparse
 import copy
+import os
 import sys
 from dataclasses import dataclass, field
 
 import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import eo_schedule_model as schedule  # noqa: E402
 
 # ============================================================================
 # Build switches
@@ -69,10 +73,13 @@ ALARM_BITS        = 0x1E
 
 ALARMS            = (STATUS_LOSS, STATUS_SKEW_EARLY, STATUS_SKEW_LATE, STATUS_CREDIT)
 
-INT_PORT_ALARM    = 1
-INT_SWITCH_DONE   = 0x10
-INT_SWITCH_MISSED = 0x20
-INT_BITS          = 0x3F
+INT_PORT_ALARM     = 1
+INT_ENGINE_DONE    = 2
+INT_DEMAND_ERROR   = 4
+INT_INTERNAL_ERROR = 8
+INT_SWITCH_DONE    = 0x10
+INT_SWITCH_MISSED  = 0x20
+INT_BITS           = 0x3F
 
 SWITCH_ARM    = 1
 SWITCH_DISARM = 2
@@ -80,6 +87,36 @@ SWITCH_COMMIT = 4
 
 CAL_WRITE  = 1 << 16
 CAL_ACTIVE = 1 << 17
+
+ENGINE_START = 1
+ENGINE_ABORT = 2
+
+ENGINE_BUSY           = 1
+ENGINE_DONE           = 2
+ENGINE_DEMAND_ERROR   = 4
+ENGINE_INTERNAL_ERROR = 8
+ERROR_INDEX_SHIFT     = 8
+ERROR_INDEX_MASK      = 0x3F << ERROR_INDEX_SHIFT
+
+# ============================================================================
+# Engine run time
+# ============================================================================
+# A run that completes writes 1,008 shadow rows through the six bank cycles
+# of a slot, so it cannot end sooner than 168 slots after its start (one slot
+# is given back for a start in mid-slot). A demand error and the end of an
+# abort have no bound of their own. A demand error is bounded by the limit
+# of the irqwait that follows it, and an abort by the settle limit of the
+# schedule unit testbench. The cases allow a completing run 300,000 cycles,
+# far below the 4,000,000 of the target, to keep each case to a few hundred
+# thousand cycles. A longer run fails the case, and the target itself is
+# measured by the schedule unit testbench.
+
+ENGINE_WRITES_PER_SLOT = 6
+ENGINE_RUN_MIN         = (-(-1008 // ENGINE_WRITES_PER_SLOT) - 1) * SLOT_CYCLES
+ENGINE_RUN_LIMIT       = 300_000
+ENGINE_ABORT_LIMIT     = 100_000
+ENGINE_CYCLES_ZERO     = ~((1 << ENGINE_RUN_LIMIT.bit_length()) - 1) & 0xFFFFFFFF
+ENGINE_INTERRUPTS      = {"done": INT_ENGINE_DONE, "demand_error": INT_DEMAND_ERROR}
 
 # ============================================================================
 # Register map
@@ -523,6 +560,15 @@ class Control:
         self.demand = {}
         self.frame_offset = 0
         self.events = []
+        self.engine_busy = False
+        self.engine_end = None
+        self.engine_calendar = None
+        self.engine_perm_count = 0
+        self.engine_error_index = 0
+        self.engine_status = 0
+        self.engine_known = 0xFFFFFFFF
+        self.engine_cycles_known = 0xFFFFFFFF
+        self.perm_count = 0
 
     def apply(self, event):
         kind, _cycle = event
@@ -538,11 +584,39 @@ class Control:
             self.pending = None
         self.events.remove(event)
 
+    def end_engine(self):
+        kind = self.engine_end[0]
+        self.engine_busy = False
+        self.engine_end = None
+        self.engine_status &= ~ENGINE_BUSY
+
+        # Result of this run
+        if kind == "done":
+            self.engine_status |= ENGINE_DONE
+            self.engine_known |= ENGINE_DONE
+            rows = self.sizes.data_rows()
+            self.banks[self.shadow][rows] = self.engine_calendar[rows]
+            self.shadow_valid = True
+            self.perm_count = self.engine_perm_count
+            self.engine_cycles_known = ENGINE_CYCLES_ZERO
+            self.int_status |= INT_ENGINE_DONE
+        elif kind == "demand_error":
+            self.engine_status = (self.engine_status & ~ERROR_INDEX_MASK) \
+                | ENGINE_DEMAND_ERROR | self.engine_error_index << ERROR_INDEX_SHIFT
+            self.engine_known |= ENGINE_DEMAND_ERROR | ERROR_INDEX_MASK
+            self.int_status |= INT_DEMAND_ERROR
+
+        # An error index left from an earlier run may or may not be cleared
+        if kind != "demand_error" and self.engine_status & ERROR_INDEX_MASK:
+            self.engine_known &= ~ERROR_INDEX_MASK
+
     def signature(self):
         return (self.ctrl, self.grant_lead, self.switch_frame, self.int_status,
                 tuple(self.cal_data), self.shadow, self.active, self.shadow_valid,
                 self.phase, tuple(self.port_ctrl), self.frame_offset,
-                self.banks[0].tobytes(), self.banks[1].tobytes())
+                self.banks[0].tobytes(), self.banks[1].tobytes(),
+                self.engine_busy, self.engine_end, self.engine_status,
+                self.engine_known, self.perm_count, self.engine_cycles_known)
 
 
 @dataclass
@@ -623,6 +697,15 @@ class RegisterModel:
                 state.apply(event)
         near = sorted((e for e in state.events if e[1] <= hi + 1),
                       key=lambda e: e[1])
+        if state.engine_end is not None:
+            _kind, end_first, end_last = state.engine_end
+            if end_last is not None and end_last < lo - 1:
+                state.end_engine()
+            elif end_first <= hi + 1:
+                outcome = self.run_across_engine_end(op, timing, near)
+                for effect in outcome.effects:
+                    self.record(effect, timing)
+                return outcome
         if not near:
             outcome = self.evaluate(state, op, timing)
         else:
@@ -643,6 +726,30 @@ class RegisterModel:
             outcome, self.state = trials[-1]
         for effect in outcome.effects:
             self.record(effect, timing)
+        return outcome
+
+    def run_across_engine_end(self, op, timing, near):
+        """An access that the engine may finish before or after.
+
+        Both orders must give the same response and the same state once the
+        engine has finished. The engine is left running, because later
+        accesses may still come before its end.
+        """
+        if near:
+            raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: engine end "
+                             f"and {[e[0] for e in near]} both near")
+        before = copy.deepcopy(self.state)
+        outcome = self.evaluate(before, op, timing)
+        after = copy.deepcopy(self.state)
+        after.end_engine()
+        other = self.evaluate(after, op, timing)
+        settled = copy.deepcopy(before)
+        if settled.engine_end is not None:
+            settled.end_engine()
+        if outcome.key() != other.key() or settled.signature() != after.signature():
+            raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: outcome "
+                             f"depends on when the engine run ends")
+        self.state = before
         return outcome
 
     def record(self, effect, timing):
@@ -667,7 +774,7 @@ class RegisterModel:
         name, index = where
 
         if name == "DEMAND":
-            if not build["engine_built"]:
+            if not build["engine_built"] or state.engine_busy:
                 return Outcome("err", 0)
             if op.write:
                 state.demand[index] = op.data & 0x3FF
@@ -705,7 +812,7 @@ class RegisterModel:
             return Outcome("ok", state.grant_lead)
         if name == "STATUS":
             # No grant is ever issued, so the ring reads empty
-            return Outcome("ok", 1)
+            return Outcome("ok", 1 | state.engine_busy << 1)
         if name == "TIMER":
             return self.read_timer(state, timing)
         if name == "SWITCH_FRAME":
@@ -727,8 +834,12 @@ class RegisterModel:
                     value |= content << 8 * byte
                     known |= 0xFF << 8 * byte
             return Outcome("ok", value, known)
-        if name in ("ENGINE_STATUS", "ENGINE_CYCLES", "PERM_COUNT"):
-            return Outcome("ok", 0)
+        if name == "ENGINE_STATUS":
+            return Outcome("ok", state.engine_status, state.engine_known)
+        if name == "ENGINE_CYCLES":
+            return Outcome("ok", 0, state.engine_cycles_known)
+        if name == "PERM_COUNT":
+            return Outcome("ok", state.perm_count)
         if name == "INT_STATUS":
             return Outcome("ok", state.int_status, deferred=("int_status",))
         if name == "INT_ENABLE":
@@ -813,14 +924,12 @@ class RegisterModel:
             return Outcome("ok")
 
         if name == "ENGINE_CTRL":
-            start = data & 1
-            abort = data & 2
-            if start and abort:
-                raise ModelError("START with ABORT is not modelled")
-            if start:
-                if not build["engine_built"]:
+            if data & ENGINE_START:
+                if not build["engine_built"] or state.engine_busy or busy:
                     return Outcome("err")
-                raise ModelError("engine runs are not modelled")
+                return self.engine_start(state, timing)
+            if data & ENGINE_ABORT and state.engine_busy:
+                return self.engine_abort(state, timing)
             return Outcome("ok")
 
         if name == "INT_STATUS":
@@ -859,7 +968,7 @@ class RegisterModel:
             return Outcome("err")
 
         if bits == SWITCH_COMMIT:
-            if state.phase != "idle":
+            if state.phase != "idle" or state.engine_busy:
                 return Outcome("err")
             state.shadow_valid = True
             return Outcome("ok")
@@ -880,8 +989,9 @@ class RegisterModel:
         if len(in_time) > 1:
             raise ModelError("arm decided on either side of its cut-off")
         in_time = in_time.pop()
-        if not (state.shadow_valid and state.phase == "idle" and in_time):
-            if state.shadow_valid and state.phase == "idle":
+        ready = state.shadow_valid and state.phase == "idle" and not state.engine_busy
+        if not (ready and in_time):
+            if ready:
                 state.int_status |= INT_SWITCH_MISSED
                 return Outcome("err", notes=["switch missed"])
             return Outcome("err")
@@ -908,13 +1018,60 @@ class RegisterModel:
         return Outcome("ok", effects=[("switch", switch)],
                        notes=[f"commit {commit} swap {swap}"])
 
+    def engine_start(self, state, timing):
+        sizes = self.sizes
+        if (sizes.ports, sizes.slots, sizes.control) != \
+                (schedule.PORTS, schedule.FRAME_SLOTS, schedule.CONTROL_PERIOD):
+            raise ModelError("engine runs are modelled at the production size only")
+        missing = [n for n in range(sizes.ports * 32) if n not in state.demand]
+        if missing:
+            raise ModelError(f"engine start with {len(missing)} demand entries never "
+                             f"written (first {missing[0]})")
+        demand = np.array([state.demand[n] for n in range(sizes.ports * 32)],
+                          dtype=np.int64).reshape(sizes.ports, 32)
+        result = schedule.run(demand)
+        first, last = timing.effect
+
+        state.engine_busy = True
+        state.shadow_valid = False
+        state.engine_known &= ~(state.engine_status & ~ENGINE_BUSY)
+        state.engine_status |= ENGINE_BUSY
+        if result.status == schedule.STATUS_OK:
+            calendar = result.calendar.row_bytes().astype(np.int16)
+            shadow = state.banks[state.shadow]
+            rows = sizes.data_rows()
+            shadow[rows] = np.where(shadow[rows] == calendar[rows], shadow[rows], -1)
+            state.engine_calendar = calendar
+            state.engine_perm_count = result.perm_count
+            state.engine_end = ("done", first + ENGINE_RUN_MIN, last + ENGINE_RUN_LIMIT)
+            note = f"engine completes, perm_count {result.perm_count}"
+        elif result.status == schedule.STATUS_DEMAND_ERROR:
+            state.engine_error_index = result.error_index
+            state.engine_end = ("demand_error", first, None)
+            note = f"demand error, error index {result.error_index}"
+        else:
+            raise ModelError("an internal error of the engine is not modelled")
+        return Outcome("ok", notes=[note])
+
+    def engine_abort(self, state, timing):
+        kind, end_first, _end_last = state.engine_end
+        if kind != "done":
+            raise ModelError(f"abort of a run that ends in {kind} is not modelled")
+        if end_first <= timing.decide[1] + 1:
+            raise ModelError("abort decided near the earliest completion")
+        state.shadow_valid = False
+        state.engine_end = ("abort", timing.effect[0],
+                            timing.effect[1] + ENGINE_ABORT_LIMIT)
+        return Outcome("ok", notes=["abort, busy falls within "
+                                    f"{ENGINE_ABORT_LIMIT} cycles"])
+
     def cal_access(self, state, data, busy):
         sizes = self.sizes
         row = data & 0x3FF
         if row >= sizes.slots:
             raise ModelError(f"calendar row {row} does not exist in this build")
         if data & CAL_WRITE:
-            if data & CAL_ACTIVE or sizes.is_control(row) or busy:
+            if data & CAL_ACTIVE or sizes.is_control(row) or busy or state.engine_busy:
                 return Outcome("err")
             content = np.array(state.cal_data[:sizes.ports], dtype=np.int16)
             state.banks[state.shadow][row] = content
@@ -1210,6 +1367,9 @@ class EpochModel:
         if state.int_status & state.int_enable:
             op.start = (done[0] + 1, done[1] + 1)
             return done
+        end = state.engine_end
+        if end is not None and state.int_enable & ENGINE_INTERRUPTS.get(end[0], 0):
+            return self.irq_wait_engine(op, done)
         if not state.int_enable & INT_SWITCH_DONE:
             raise ModelError("irqwait with no interrupt that can rise")
         swaps = sorted(e[1] for e in state.events if e[0] == "swap")
@@ -1220,6 +1380,29 @@ class EpochModel:
             raise ModelError(f"irq rises after the limit {op.limit}")
         first = max(done[0] + 1, swap + 2)
         last = max(done[1] + 1, swap + 4)
+        op.start = (first, last)
+        return (first - 1, last - 1)
+
+    def irq_wait_engine(self, op, done):
+        """Wait for the interrupt that ends an engine run.
+
+        The run ends where the driver sees the interrupt, so the end is
+        applied at once. A demand error has no bound of its own, and the
+        limit of the wait stands for it, so a later interrupt fails the case.
+        """
+        state = self.registers.state
+        kind, first_end, last_end = state.engine_end
+        if last_end is None:
+            last_end = op.limit - 3
+            if last_end < first_end:
+                raise ModelError(f"irqwait limit {op.limit} before the engine start")
+            self.notes.append(f"{kind} must raise irq by cycle {op.limit}")
+        elif last_end + 3 > op.limit:
+            raise ModelError(f"engine may end at {last_end}, after the irqwait limit "
+                             f"{op.limit}")
+        state.end_engine()
+        first = max(done[0] + 1, first_end + 2)
+        last = max(done[1] + 1, last_end + 4)
         op.start = (first, last)
         return (first - 1, last - 1)
 
@@ -1551,7 +1734,7 @@ def selftest():
         failures.append("position wrap")
     for failure in failures:
         print(f"selftest: {failure} FAILED")
-    print(f"selftest: {5 - len(failures)} of 5 passed")
+    print(f"selftest: {5 - len(failures)} passed, {len(failures)} failed")
     return 1 if failures else 0
 
 

@@ -1,0 +1,45 @@
+# ----------------------------------------------------------------------------
+# engine_full_port.py : one pair in all 1,008 slots from the engine
+# ----------------------------------------------------------------------------
+
+from eo_ref_model import (ENGINE_CYCLES_ZERO, ENGINE_DONE, ENGINE_RUN_LIMIT,
+                          INT_ENGINE_DONE, REG_CAL_STATUS, REG_ENGINE_CYCLES,
+                          REG_ENGINE_STATUS, REG_INT_ENABLE, REG_INT_STATUS,
+                          REG_PERM_COUNT)
+from eo_schedule_model import directed_case, run
+
+SEED = 122
+SIZES = ("full",)
+
+STATUS_FIELDS = 0x3F0F
+
+
+def build(b):
+    sizes = b.sizes
+    demand = directed_case("full_port")
+    expected = run(demand)
+
+    b.new_epoch()
+    b.random_links()
+    b.write(REG_INT_ENABLE, INT_ENGINE_DONE)
+    b.enable_all()
+
+    sync = b.traffic_start()
+    b.traffic(sync, sync + 2 * sizes.control)
+
+    # Input 5 to output 9 in every data slot, sparse elsewhere
+    b.load_demand(demand, label="full_port demand")
+    start = b.start_engine()
+    b.irqwait_engine(start + ENGINE_RUN_LIMIT + 64, label="wait for ENGINE_DONE")
+    b.read(REG_ENGINE_STATUS, mask=STATUS_FIELDS, value=ENGINE_DONE, label="run done")
+    b.read(REG_PERM_COUNT, value=expected.perm_count)
+    b.read(REG_ENGINE_CYCLES, mask=ENGINE_CYCLES_ZERO, value=0)
+    b.read(REG_CAL_STATUS, mask=0x1D, value=0x04)
+    b.read(REG_INT_STATUS, mask=0x3E, value=INT_ENGINE_DONE)
+
+    plan, _margin = b.arm_after_engine()
+    first = plan.first_slot
+    last = first + sizes.slots + sizes.control
+    b.traffic(first - 2 * sizes.control, last)
+    b.check(first - sizes.control, last)
+    b.finish()
