@@ -6,8 +6,9 @@ Euphonia-OTN Design Review Record
 ==========
 
 The architecture was reviewed against the requirements before design work,
-and a second set of cases was worked through it later. Every finding below is
-a concrete case that broke the plan. The fix is now part of the
+and a second set of cases (SR) was worked through it later. The proofs at
+proof size found two more faults in the design (FP). Every finding below is
+a concrete case that broke the plan or the design. The fix is now part of the
 specification, and the last column names the test or run that covers it.
 Test names are cases of ``make test`` unless stated otherwise.
 
@@ -24,8 +25,9 @@ DR-2  Arm after the scheduler passed F/F+1 switches a      High     Commit only 
       a half-range wrap                                             SWITCH_MISSED
 DR-3  Old bank opened for writes at commit while the       High     Old bank drains read-only until the crossbar   ``drain``
       crossbar still reads it                                       reads slot 0 of the new frame
-DR-4  Shadow marked valid before the spreader finished,    High     One busy flag over engine, FIFO and spreader.  Not built yet
-      abort leaves the spreader index                               Abort flushes and clears the index
+DR-4  Shadow marked valid before the spreader finished,    High     One busy flag over engine, FIFO and spreader.  ``make engine-test``
+      abort leaves the spreader index                               Abort flushes and clears the index             (``single_perm``,
+                                                                                                                   ``seed3_abort``)
 DR-5  Grants computed after their carrier cells left       High     Scheduler works G + 2 slots ahead of its slot  Not built yet
                                                                     and G + 3 ahead for its calendar read. Legal
                                                                     G is 2 to 57
@@ -56,4 +58,8 @@ SR-5  Port reset consumes credits of cells already         Medium   A granted ce
       granted to it                                                 reset is an unused grant and refunded
 SR-6  Second arm during the drain switches back to the     High     Arm and SWITCH_FRAME refused while armed or    ``drain``
       old calendar                                                  draining
+FP-1  Arm whose boundary lies exactly half the position    Low      Arm window taken as a distance of 1 to half    ``make formal``
+      range ahead is refused as passed                              the range to (F + 1, 0)                        (``calendar``)
+FP-2  A deskew tag left valid matches its stamp again      High     The tag check in cycle T + 40 consumes the     ``a_check_consumes_tag``
+      after 2^16 frames and replays an old cell                     tag                                            in every case
 ===== ==================================================== ======== ============================================== ===============================

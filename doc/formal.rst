@@ -167,15 +167,13 @@ results at the time of writing are listed in the following table.
 ================ ======== ========= ================================================
 Proof            Result   Run time  Note
 ================ ======== ========= ================================================
-calendar         FAIL     1 s       Arm refused at exactly 2^15 x SLOTS - 1
-                                    positions ahead, see section 7
-switch           PASS     36 s
-receive cells    PASS     73 s
-receive payload  PASS     201 s
+calendar         PASS     4 s       Unbounded, k-induction
+switch           PASS     36 s      Unbounded, k-induction at depth 24
+receive cells    PASS     73 s      Bounded at depth 76
+receive payload  PASS     201 s     Bounded at depth 76
 ================ ======== ========= ================================================
 
-With the failing arm position excluded, the calendar proof passes by
-k-induction at depth 12. Each proof was also run once against a copy of the
+Each proof was also run once against a copy of the
 RTL with a one-line fault, and none of them passed, as listed in the
 following table. The calendar fault needs two switchovers before it shows,
 so its counterexample was found by a separate bounded run.
@@ -198,20 +196,21 @@ case at full size and in the basic case at proof size. With the transmit beat
 fault of the table above, the proof-size basic case stops on the checker's
 beat-cycle assertion.
 
-7 Known Failures and Limits
-===========================
+7 Faults Found and Limits
+=========================
 
-An arm whose boundary (F, SLOTS - 1) is exactly 2^15 x SLOTS - 1 positions
-ahead of the scheduler is refused with PSLVERR and SWITCH_MISSED. Section 4.1
-of the specification calls that difference ahead, so the arm should be
-accepted.
+The calendar proof found that an arm whose boundary (F, SLOTS - 1) lay
+exactly 2^15 x SLOTS - 1 positions ahead of the scheduler was refused,
+although section 4.1 of the specification counts that difference as ahead.
+The arm window is now a distance of 1 to half the position range to
+(F + 1, 0).
 
-A deskew tag is never invalidated by age. A port that stores a cell and then
-stores nothing more in that entry presents the same cell again 2^16 frames
-later, when the frame counter comes back to its stamp. A simulation of one
-receive port at proof size shows the cell of slot (0, 1) present in cycle 49
-and again in cycle 8,388,657. No bounded proof reaches this, and no unbounded
-proof of the receive property can pass until it is fixed.
+Building the receive proof showed that a deskew tag was never invalidated by
+age. A port that stored a cell and then nothing more in that entry presented
+the same cell again 2^16 frames later, when the frame counter came back to
+its stamp. The tag check in cycle T + 40 now consumes the tag, and the bound
+checker of the receive port asserts it in every simulation. No bounded proof
+reaches 2^16 frames, so the receive proofs remain bounded.
 
 The proofs do not cover a reset during traffic, port reset and port disable,
 CRC errors, gaps inside a cell, the grant fields in transmit headers, the
