@@ -13,6 +13,11 @@ YOSYS        ?= yosys
 SLANG        ?= slang
 PYTHON       ?= python3
 
+# Verilator builds share one compiler cache, so a mutant rebuilds only the
+# module it changes
+export OBJCACHE   ?= $(shell command -v ccache > /dev/null && echo ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 .PHONY: all ci lint test model-test elab formal mutants spacing synth clean
 
 all: lint test elab

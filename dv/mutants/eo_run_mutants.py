@@ -89,8 +89,8 @@ def prepare(row, build):
 
 
 def run_test(source, test, timeout):
-    environment = dict(os.environ, OBJCACHE="ccache",
-                       CCACHE_DIR=str((ROOT / "build" / "ccache").resolve()))
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", str((ROOT / "build" / "ccache").resolve()))
     target = log_target(test)
     try:
         result = subprocess.run(["make", "-C", str(source), target, "BUILD=build"],
