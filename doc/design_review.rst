@@ -41,21 +41,23 @@ DR-8  Two-cycle slots at proof size break every per-slot   High     Slot length 
 DR-9  Lowest-index walk-back scatters input 0's            Medium   Parent whose matched pair leaves the shorter   ``make spacing``
       connections                                                   piece of its connection, then least D', then   (92.3 %, target 3
                                                                     lower index                                    missed)
-DR-10 Eight-port element over 40,000 cells                 Medium   Layout runs whole only under 40,000 cells,     Not run yet
-                                                                    otherwise unit by unit
-DR-11 Counter read meets its flush and steps back or       Low      Read forwarded the flushed value               Not built yet
-      counts twice
-SR-1  Three iSLIP iterations fill at most 69 % of free     High     Maximal matching per slot with a wrapped       Not built yet
-      pairs with a legal 50 % calendar                              wavefront arbiter
-SR-2  A queue of 65,536 cells makes the outstanding        Medium   Requests may lead the known grant count by     Not built yet
-      count wrap to zero                                            at most 32,767. A larger lead is refused and
+DR-10 Eight-port element over 40,000 cells                 Medium   Layout runs whole only under 40,000 cells,     ``make synth SYNTH_PORTS=8``
+                                                                    otherwise unit by unit                         (122,799 cells, so unit by
+                                                                                                                   unit)
+DR-11 Counter read meets its flush and steps back or       Low      Read forwarded the flushed value               Counter checker assertions
+      counts twice                                                                                                 in every case. Event-count
+                                                                                                                   test planned
+SR-1  Three iSLIP iterations fill at most 69 % of free     High     Maximal matching per slot with a wrapped       Planned
+      pairs with a legal 50 % calendar                              wavefront arbiter                              ``be_half_calendar``
+SR-2  A queue of 65,536 cells makes the outstanding        Medium   Requests may lead the known grant count by     Planned
+      count wrap to zero                                            at most 32,767. A larger lead is refused and   ``be_long_queue``
                                                                     counted
-SR-3  Best-effort reset re-baselines only the pair in      Medium   Baseline-pending flag per pair and per credit  Not built yet
-      the next header                                               counter
+SR-3  Best-effort reset re-baselines only the pair in      Medium   Baseline-pending flag per pair and per credit  Planned
+      the next header                                               counter                                        ``be_rebaseline``
 SR-4  GRANT_LEAD raised while armed skips the commit       High     GRANT_LEAD refused while a switch is armed or  ``drain``
                                                                     draining
-SR-5  Port reset consumes credits of cells already         Medium   A granted cell to an output disabled or in     Not built yet
-      granted to it                                                 reset is an unused grant and refunded
+SR-5  Port reset consumes credits of cells already         Medium   A granted cell to an output disabled or in     Planned
+      granted to it                                                 reset is an unused grant and refunded          ``be_port_reset``
 SR-6  Second arm during the drain switches back to the     High     Arm and SWITCH_FRAME refused while armed or    ``drain``
       old calendar                                                  draining
 FP-1  Arm whose boundary lies exactly half the position    Low      Arm window taken as a distance of 1 to half    ``make formal``

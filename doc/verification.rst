@@ -453,6 +453,31 @@ The following points are not covered by these cases:
 * Reads of fields wider than their register (SWITCH_FRAME above bit 15,
   CAL_DATA bits 6:5) expect zero in the unused bits.
 
+7.1 Planned cases for the credit scheduler
+------------------------------------------
+
+The following cases are planned for the credit scheduler and wait for it.
+Each comes from a review finding whose rule is already in the interface
+specification.
+
+======================== =================================================== ========
+Case                     Check                                               Finding
+======================== =================================================== ========
+``be_half_calendar``     A legal 50 % calendar in which each half of the     SR-1
+                         inputs is free in alternate slot types, every
+                         input backlogged, at least 95 % of free pairs
+                         filled
+``be_long_queue``        A line card that reports a request count 32,768     SR-2
+                         or more ahead of the last grant count it knows is
+                         refused and counted, and the queue is served once
+                         it reports within the limit
+``be_rebaseline``        Best-effort reset while line card 0 holds counts    SR-3
+                         of 100 for output 3 and 40,000 for output 5, both
+                         queues served after the reset
+``be_port_reset``        Port reset of an output with about 26 grants in     SR-5
+                         the ring, the pool back to CREDIT_INIT once idle
+======================== =================================================== ========
+
 8 Schedule Engine Testbench
 ===========================
 

@@ -102,6 +102,9 @@ def run_test(source, test, timeout):
     if not log.exists():
         return "build-error" if result.returncode else "no-log"
     verdict = log.read_text().strip().splitlines()[-1]
+    # The logs mark a wall-clock stop, which is no kill
+    if "timed out" in verdict or "status 124" in verdict:
+        return "timeout"
     return "killed" if verdict.startswith("FAIL") else "survived"
 
 

@@ -81,14 +81,15 @@ named in each row. Targets are the element's requirements.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over TARGET1 reserved cells in 16 cases, including the skew limit, switchovers and engine calendars | `make test` (top-level cases) |
+| Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over 479,484 reserved cells in 16 cases at full size, including the skew limit, switchovers and engine calendars | `make test` (top-level cases) |
 | Permutations, full 32 x 32 demand | at most 994 | at most 623 (seeds 1 to 10), 584 to 636 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 15,306 | `make engine-test` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 92.348 % (missed, misses listed per row) | `make engine-spacing` (RTL), `make spacing` (model) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 122,799 cells, 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
-| Full-size element after synthesis | reported | SYNTH32 | `make synth` |
+| Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
+| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, 5 survive | `make mutants` |
 | Proofs at proof size | every property proved | 4 of 4 pass (2 unbounded, 2 bounded at depth 76) | `make formal` |
 
@@ -107,6 +108,13 @@ Each entry below is a missing feature, a missed target or a test that fails.
   rule within the specified algorithm reached 95 %.
 - Counter values are not yet checked against the testbench's own event
   counts. The top-level cases check only that counter accesses complete.
+- 400 MHz is not shown at full size. Before placement the worst path
+  (-5,599 ps) is the deskew read address, decoded from the shared frame
+  timer and merged across the 32 ports, which drives the address pins of 192
+  register-file macros through one unbuffered gate. The eight-port element
+  meets timing in the same analysis (+138 ps). Two synthesis runs were made,
+  without and with buffering in technology mapping, and timing after
+  placement has not been run.
 - `make pnr` is not written. The eight-port element is over 40,000 cells after
   synthesis, so the layout will run unit by unit. The synthesis timing above
   has no wire load and no clock tree.
@@ -122,3 +130,6 @@ Each entry below is a missing feature, a missed target or a test that fails.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
   proved as one design, only its calendar, receive and switch parts.
 - `make coverage` is not written, and `make formal` is not part of `make ci`.
+- `make ci` took 27 minutes on 8 cores against an aim of 10. The
+  top-level testbench build, the three cases that run the schedule engine
+  (about 350,000 cycles each) and the mutant rebuilds take most of it.
