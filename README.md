@@ -130,6 +130,6 @@ Each entry below is a missing feature, a missed target or a test that fails.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
   proved as one design, only its calendar, receive and switch parts.
 - `make coverage` is not written, and `make formal` is not part of `make ci`.
-- `make ci` took 27 minutes on 8 cores against an aim of 10. The
+- `make ci` took 23 minutes on 8 cores against an aim of 10. The
   top-level testbench build, the three cases that run the schedule engine
   (about 350,000 cycles each) and the mutant rebuilds take most of it.
