@@ -427,9 +427,12 @@ it re-requests its queued cells.
 
 During timer slot t - G - 2 the credit scheduler processes slot t. An input
 or output is free in slot t when row t of the bank active in slot t does not
-reserve it, the slot is not a control slot, and the port is enabled and out of
-port reset. A pair (i, j) is requested when i and j are free, best effort is
-enabled, the outstanding count of (i, j) is not zero and pool[j] is not zero.
+reserve it, the slot is not a control slot, and the port is schedulable. A
+port is schedulable when CTRL.ENABLE, RX_EN and TX_EN are set and PORT_RESET
+is clear, because a grant leaves on the transmit side of its input and the
+credit returns on the receive side of its output. A pair (i, j) is requested
+when i and j are free, best effort is enabled, the pair has a baseline, the
+outstanding count of (i, j) is not zero and pool[j] is not zero.
 
 The scheduler computes a maximal matching of the requested pairs with a
 wrapped wavefront arbiter. Diagonal k holds the pairs (i, (i + k) mod PORTS).
@@ -440,6 +443,10 @@ pool[j], writes entry t mod 64 of the grant ring with input i for output j,
 and is sent to input i in the header of the cell departing from port i in
 slot t - G. The state used for slot t + 1 includes every grant of slot t.
 
+A cell departing from port i in slot d = t - G without a new grant carries a
+refresh (GR) of the cumulative grant count of pair (i, d mod PORTS) after the
+grants of slot t. GR is clear while that pair waits for a baseline.
+
 9.3 Grant lead
 --------------
 
@@ -449,6 +456,30 @@ ring never holds two slots in one entry. Writes of GRANT_LEAD are refused
 outside that range, while best effort is enabled, while the ring holds a
 grant, and while a switch is armed or draining. Clearing CTRL.BE_ENABLE stops
 new grants, and the ring is empty G + 6 slots later (STATUS.RING_EMPTY).
+
+9.4 Update timing
+-----------------
+
+The scheduler takes row t in cycle c(t), which is cycle 6 of timer slot
+t - G - 3. The state it uses for slot t is fixed by the cycles in the
+following table, where n is the cycle of the event.
+
+=============================== ==============================================
+Event                           Used for slot t exactly when
+=============================== ==============================================
+Header update, beat 0 at the    n <= c(t) - 6
+receive pins in cycle n
+Refund of a grant for output j  the grant's own slot is t - 1 or earlier and
+                                its refund is decided in cycle n <= c(t) - 2
+CREDIT_INIT write or BE_RESET   n <= c(t) - 2, n the cycle the write takes
+                                effect
+CTRL, PORT_CTRL enables and     sampled in cycle c(t)
+resets
+Grants of slot t - 1            always
+=============================== ==============================================
+
+A header update is a request count (RV) or a credit count (CV) in a good
+header received in SYNC, whatever the cell's type, stamp or window.
 
 10 Registers
 ============
