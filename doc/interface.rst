@@ -469,8 +469,8 @@ Event                           Used for slot t exactly when
 =============================== ==============================================
 Header update, beat 0 at the    n <= c(t) - 6
 receive pins in cycle n
-Refund of a grant for output j  the grant's own slot is t - 1 or earlier and
-                                its refund is decided in cycle n <= c(t) - 2
+Refund of an unused grant,      n <= c(t) - 2
+decided by the crossbar in n
 CREDIT_INIT write or BE_RESET   n <= c(t) - 2, n the cycle the write takes
                                 effect
 CTRL, PORT_CTRL enables and     sampled in cycle c(t)
