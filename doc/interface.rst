@@ -439,7 +439,8 @@ wrapped wavefront arbiter. Diagonal k holds the pairs (i, (i + k) mod PORTS).
 Starting from diagonal s(t) = t mod PORTS and going up modulo PORTS, every
 pair of the diagonal that is requested and whose input and output are both
 still unmatched is granted. Each grant increments grant[i][j], decrements
-pool[j], writes entry t mod 64 of the grant ring with input i for output j,
+pool[j], writes entry p mod 64 of the grant ring, where p is the position
+of slot t (section 4.1), with input i for output j,
 and is sent to input i in the header of the cell departing from port i in
 slot t - G. The state used for slot t + 1 includes every grant of slot t.
 
