@@ -19,10 +19,9 @@ FRAME_SLOTS = 1024
 CONTROL_PERIOD = 64
 CAPACITY = FRAME_SLOTS - FRAME_SLOTS // CONTROL_PERIOD
 DEMAND_MAX = (1 << 10) - 1
-GOLDEN_MULTIPLIER = 2654435769
 
 # First entries of SPREAD as listed in the specification
-SPREAD_HEAD = [1, 633, 242, 875, 484, 93, 726, 335]
+SPREAD_HEAD = [1023, 511, 767, 255, 895, 383, 639, 127]
 
 STATUS_OK = "ok"
 STATUS_DEMAND_ERROR = "demand_error"
@@ -32,8 +31,19 @@ STATUS_INTERNAL_ERROR = "internal_error"
 ERROR_COLUMN_FLAG = 32
 
 
-def permutation_bound(ports=PORTS):
-    return ports * ports - ports + 1
+def permutation_bound(ports=PORTS, capacity=CAPACITY):
+    """Most permutations a legal demand can produce.
+
+    A level ends only when its support has no perfect matching, and by Hall's
+    condition that needs a line sum left of at most k (N + 1 - k) (2^b - 1).
+    """
+    hall = max(k * (ports + 1 - k) for k in range(1, ports + 1))
+    top = top_level(capacity)
+    left = [min(capacity, hall * ((1 << level) - 1)) for level in range(top + 1)]
+    left.append(capacity)
+    # Sum of (left[b + 1] - left[b]) / 2^b, scaled by 2^top to stay exact
+    scaled = sum((left[level + 1] - left[level]) << (top - level) for level in range(top + 1))
+    return scaled >> top
 
 
 # ============================================================================
@@ -121,101 +131,189 @@ def _bits(mask):
         mask ^= low
 
 
+def top_level(capacity=CAPACITY):
+    return capacity.bit_length() - 1
+
+
+def block_level(real):
+    """Level of the aligned block a pair asks for, floor(log2 R), or -1."""
+    return int(real).bit_length() - 1
+
+
+@dataclass
+class Work:
+    searches: int = 0
+    search_levels: int = 0
+    walk_steps: int = 0
+    units: int = 0
+    level_starts: int = 0
+
+    def cycles(self, ports=PORTS):
+        return (self.searches * CYCLES_SEARCH + self.search_levels * CYCLES_SEARCH_LEVEL
+                + self.walk_steps + self.units * CYCLES_UNIT
+                + self.level_starts * (ports + 1))
+
+
+# Cycle estimate of one engine step, used for the target 2 figure
+CYCLES_SEARCH = 2
+CYCLES_SEARCH_LEVEL = 2
+CYCLES_UNIT = 4
+
+
 class _Matcher:
-    def __init__(self, stuffed, demand=None):
+    def __init__(self, stuffed, demand=None, work=None):
         self.ports = len(stuffed)
         self.residual = [list(map(int, row)) for row in stuffed]
         if demand is None:
             demand = np.zeros_like(stuffed)
         self.demand = [list(map(int, row)) for row in demand]
         self.real_left = [list(map(int, row)) for row in demand]
+        self.block = [[block_level(value) for value in row] for row in self.demand]
+        self.settled = [0] * self.ports
         self.support = [0] * self.ports
-        for i, row in enumerate(self.residual):
-            for j, value in enumerate(row):
-                if value:
-                    self.support[i] |= 1 << j
+        self.wanted = [0] * self.ports
         self.match_row = [-1] * self.ports
         self.match_column = [-1] * self.ports
         self.free_columns = (1 << self.ports) - 1
+        self.level = 0
+        self.work = work if work is not None else Work()
 
-    def split_key(self, row):
-        # Shorter piece a split would leave: slots placed or still to place
-        column = self.match_row[row]
-        left = self.real_left[row][column]
-        placed = self.demand[row][column] - left
-        return (min(placed, left), self.residual[row][column], row)
+    def start_level(self, level):
+        self.level = level
+        self.work.level_starts += 1
+        weight = 1 << level
+        for i in range(self.ports):
+            support = wanted = 0
+            for j in range(self.ports):
+                if self.residual[i][j] >= weight:
+                    support |= 1 << j
+                if self.block[i][j] >= level:
+                    wanted |= 1 << j
+            self.support[i] = support
+            self.wanted[i] = wanted & ~self.settled[i]
 
-    def pick_parent(self, candidates):
-        return min(candidates, key=self.split_key)
+    def augment(self, free_row):
+        """Search from free_row and apply the cheapest path; False if none."""
+        support = self.support
+        wanted = self.wanted
+        match_row = self.match_row
+        self.work.searches += 1
 
-    def augment(self, free_row, perm_count):
-        frontiers = [[free_row]]
+        cost = {}
+        parent = {}
+        found = None
+        frontier = [free_row]
         visited = 0
-        while True:
+        while frontier:
             reached = 0
-            for row in frontiers[-1]:
-                reached |= self.support[row]
+            for row in frontier:
+                reached |= support[row]
             new_columns = reached & ~visited
+            self.work.search_levels += 1
             if not new_columns:
-                raise InternalError(free_row, perm_count)
-            visited |= new_columns
-            free_new = new_columns & self.free_columns
-            if free_new:
-                end_column = (free_new & -free_new).bit_length() - 1
                 break
-            frontiers.append([self.match_column[j] for j in _bits(new_columns)])
+            visited |= new_columns
+
+            # Cost of freeing each frontier row from the column it holds
+            offers = []
+            for row in frontier:
+                if row == free_row:
+                    base = 0
+                else:
+                    held = match_row[row]
+                    base = cost[held] + (wanted[row] >> held & 1)
+                reach = support[row] & new_columns
+                offers.append((base - 1, row, reach & wanted[row]))
+                offers.append((base, row, reach & ~wanted[row]))
+
+            # Each new column takes the cheapest offer, ties to the lower row
+            open_columns = new_columns
+            level_best = None
+            for key, row, columns in sorted(offers):
+                columns &= open_columns
+                if not columns:
+                    continue
+                open_columns &= ~columns
+                for column in _bits(columns):
+                    cost[column] = key
+                    parent[column] = row
+                free = columns & self.free_columns
+                if free and (level_best is None or key == level_best[0]):
+                    low = (free & -free).bit_length() - 1
+                    if level_best is None or low < level_best[1]:
+                        level_best = (key, low)
+            if level_best and (found is None or level_best[0] < found[0]):
+                found = level_best
+
+            frontier = [self.match_column[j] for j in _bits(new_columns & ~self.free_columns)]
+
+        if found is None:
+            return False
 
         # Walk back with the matching as it stood when the search ended
         path = []
-        column = end_column
-        for level in range(len(frontiers) - 1, 0, -1):
-            candidates = [row for row in frontiers[level]
-                          if self.support[row] >> column & 1]
-            parent = self.pick_parent(candidates)
-            path.append((parent, column))
-            column = self.match_row[parent]
-        path.append((free_row, column))
-
+        column = found[1]
+        while True:
+            row = parent[column]
+            path.append((row, column))
+            self.work.walk_steps += 1
+            if row == free_row:
+                break
+            column = match_row[row]
         for row, column in path:
-            self.match_row[row] = column
+            match_row[row] = column
             self.match_column[column] = row
-        self.free_columns &= ~(1 << end_column)
+        self.free_columns &= ~(1 << found[1])
+        return True
 
 
-def decompose(stuffed, demand, capacity=CAPACITY):
+def decompose(stuffed, demand, capacity=CAPACITY, work=None):
     """Return the permutation stream as (perm, weight, reserved counts).
 
     perm[j] is the input matched to output j and counts[j] the slots that
     output j reserves among the weight rows of the permutation.
     """
     matcher = _Matcher(np.asarray(stuffed, dtype=np.int64),
-                       np.asarray(demand, dtype=np.int64))
+                       np.asarray(demand, dtype=np.int64), work)
     ports = matcher.ports
     residual = matcher.residual
     real_left = matcher.real_left
-    bound = permutation_bound(ports)
+    bound = permutation_bound(ports, capacity)
     stream = []
     remaining = capacity
+    matcher.start_level(top_level(capacity))
     while remaining > 0:
         if len(stream) >= bound:
             raise RuntimeError(f"more than {bound} permutations")
-        for row in range(ports):
-            if matcher.match_row[row] < 0:
-                matcher.augment(row, len(stream))
 
+        # A failed search ends the level and is repeated one level down
+        row = 0
+        while row < ports:
+            if matcher.match_row[row] < 0 and not matcher.augment(row):
+                if matcher.level == 0:
+                    raise InternalError(row, len(stream))
+                matcher.start_level(matcher.level - 1)
+                continue
+            row += 1
+
+        level = matcher.level
+        weight = 1 << level
         perm = list(matcher.match_column)
-        weight = min(residual[perm[j]][j] for j in range(ports))
         counts = [min(weight, real_left[perm[j]][j]) for j in range(ports)]
 
         for j in range(ports):
             i = perm[j]
             residual[i][j] -= weight
             real_left[i][j] -= counts[j]
-            if residual[i][j] == 0:
+            if matcher.block[i][j] <= level:
+                matcher.settled[i] |= 1 << j
+                matcher.wanted[i] &= ~(1 << j)
+            if residual[i][j] < weight:
                 matcher.support[i] &= ~(1 << j)
                 matcher.match_row[i] = -1
                 matcher.match_column[j] = -1
                 matcher.free_columns |= 1 << j
+        matcher.work.units += 1
         stream.append((perm, weight, counts))
         remaining -= weight
     return stream
@@ -232,12 +330,14 @@ def data_slots(frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
 
 
 def spread_table(frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
-    slots = data_slots(frame_slots, control_period)
-    index = np.arange(slots.size, dtype=np.uint64)
-    hashed = (index * np.uint64(GOLDEN_MULTIPLIER)) & np.uint64(0xFFFFFFFF)
-    rank = np.empty(slots.size, dtype=np.int64)
-    rank[np.argsort(hashed, kind="stable")] = np.arange(slots.size)
-    return slots[rank]
+    """SPREAD[n] = frame_slots - 1 - (n with its index bits reversed)."""
+    width = frame_slots.bit_length() - 1
+    capacity = frame_slots - frame_slots // control_period
+    table = np.zeros(capacity, dtype=np.int64)
+    for n in range(capacity):
+        reversed_n = int(format(n, f"0{width}b")[::-1], 2)
+        table[n] = frame_slots - 1 - reversed_n
+    return table
 
 
 _SPREAD = spread_table()
@@ -445,13 +545,26 @@ def fault_permutations(stream, stuffed, demand):
         left = residual[perm, outputs]
         if (left <= 0).any():
             faults.append(f"permutation {k} uses a pair outside the support")
-        if weight != left.min():
-            faults.append(f"permutation {k} has weight {weight}, not {left.min()}")
+        if weight > left.min():
+            faults.append(f"permutation {k} has weight {weight} above D' {left.min()}")
         expect = np.minimum(weight, real_left[perm, outputs])
         if not np.array_equal(np.array(counts), expect):
             faults.append(f"permutation {k} reserved counts differ from min(w, R')")
         residual[perm, outputs] -= weight
         real_left[perm, outputs] -= np.array(counts)
+    return faults
+
+
+def fault_weights(stream, capacity=CAPACITY):
+    faults = []
+    weights = [weight for _, weight, _ in stream]
+    for k, weight in enumerate(weights):
+        if weight <= 0 or weight & (weight - 1):
+            faults.append(f"permutation {k} has weight {weight}, not a power of two")
+        elif k and weight > weights[k - 1]:
+            faults.append(f"permutation {k} has weight {weight} after {weights[k - 1]}")
+    if sum(weights) != capacity:
+        faults.append(f"weights sum to {sum(weights)}")
     return faults
 
 
@@ -565,7 +678,9 @@ def selftest():
                 not fault_permutations(result.stream, result.stuffed, demand), log)
         _expect(f"{name}: weights and counts sum back",
                 not fault_sum_back(result.stream, result.stuffed, demand), log)
-        _expect(f"{name}: at most 993 permutations",
+        _expect(f"{name}: weights are falling powers of two",
+                not fault_weights(result.stream), log)
+        _expect(f"{name}: at most 592 permutations",
                 result.perm_count <= permutation_bound(), log)
         _expect(f"{name}: calendar reserves exactly R",
                 not fault_calendar(result.calendar, demand), log)
@@ -575,10 +690,10 @@ def selftest():
     # Single permutation of weight 1,008
     demand = cases["single_perm"]
     result = run(demand)
-    perm, weight, counts = result.stream[0]
-    _expect("single_perm: one permutation of weight 1,008 with every output full",
-            result.perm_count == 1 and weight == CAPACITY and min(counts) == CAPACITY,
-            log)
+    _expect("single_perm: one permutation in weights 512 down to 16, every output full",
+            [weight for _, weight, _ in result.stream] == [512, 256, 128, 64, 32, 16]
+            and all(perm == result.stream[0][0] and counts == [weight] * PORTS
+                    for perm, weight, counts in result.stream), log)
 
     # Port reserved to all 1,008 slots beside sparse ones
     demand = cases["full_port"]
@@ -597,9 +712,15 @@ def selftest():
     _expect("stuff: north-west order on a 3 x 3 case",
             np.array_equal(stuffed, expect), log)
 
-    # Decomposition tie-break on a hand case
-    _expect("decompose: walk-back parent and end column on hand cases",
-            _tie_break_case(), log)
+    # Decomposition rules on hand cases
+    _expect("decompose: permutation bound is 592, 10 at proof size",
+            permutation_bound() == 592 and permutation_bound(4, 14) == 10, log)
+    _expect("decompose: parent frees the pair that is not wanted",
+            _parent_case(), log)
+    _expect("decompose: end column by cost, then level, then index",
+            _end_column_case(), log)
+    _expect("decompose: level order and wanted pairs on a 2 x 2 case",
+            _level_case(), log)
 
     # Every check fails on a broken result
     result = run(random_full_demand(2))
@@ -627,6 +748,9 @@ def selftest():
     bad_stream[3][2][5] ^= 1
     _expect("broken: count sum-back check fails",
             fault_sum_back(bad_stream, result.stuffed, demand), log)
+    bad_stream = [(list(p), w, list(c)) for p, w, c in result.stream]
+    bad_stream[0], bad_stream[-1] = bad_stream[-1], bad_stream[0]
+    _expect("broken: weight order check fails", fault_weights(bad_stream), log)
     bad_calendar = Calendar(result.calendar.select.copy(), result.calendar.reserved.copy())
     bad_calendar.reserved[1, 0] = not bad_calendar.reserved[1, 0]
     _expect("broken: calendar count check fails", fault_calendar(bad_calendar, demand), log)
@@ -645,47 +769,53 @@ def selftest():
     return 0 if not failed else 1
 
 
-def _augment_case(stuffed, matching, free_row, demand=None, real_left=None):
-    matcher = _Matcher(np.array(stuffed), demand)
-    if real_left is not None:
-        matcher.real_left = [list(row) for row in real_left]
+def _augment_case(stuffed, matching, free_row, demand, level=0):
+    matcher = _Matcher(np.array(stuffed), np.array(demand))
+    matcher.start_level(level)
     for row, column in matching:
         matcher.match_row[row] = column
         matcher.match_column[column] = row
         matcher.free_columns &= ~(1 << column)
-    matcher.augment(free_row, 0)
+    matcher.augment(free_row)
     return matcher.match_row
 
 
-def _tie_break_case():
-    # Rows 0 and 1 both reach the free column 3 on the second level. Row 0
-    # has placed 1 of 10 slots and row 1 has placed 5 of 10, so row 0 moves
-    # although row 1 has less D' left.
-    matching = ((0, 0), (1, 1), (2, 2))
-    stuffed = [[9, 0, 0, 1],
+def _parent_case():
+    # Rows 0 and 1 can both hand column 3 to free row 3. The one whose own
+    # pair is not wanted moves.
+    stuffed = [[5, 0, 0, 5],
                [0, 5, 0, 5],
                [0, 0, 10, 0],
                [5, 5, 0, 0]]
-    demand = [[10, 0, 0, 0],
-              [0, 10, 0, 0],
-              [0, 0, 0, 0],
-              [0, 0, 0, 0]]
+    matching = ((0, 0), (1, 1), (2, 2))
+    row0_wanted = [[1, 0, 0, 0], [0, 0, 0, 0], [0] * 4, [0] * 4]
+    row1_wanted = [[0, 0, 0, 0], [0, 1, 0, 0], [0] * 4, [0] * 4]
+    gain = [[0] * 4, [0] * 4, [0] * 4, [1, 0, 0, 0]]
+    return (_augment_case(stuffed, matching, 3, row0_wanted) == [0, 3, 2, 1]
+            and _augment_case(stuffed, matching, 3, row1_wanted) == [3, 1, 2, 0]
+            and _augment_case(stuffed, matching, 3, gain) == [3, 1, 2, 0])
 
-    def left(row0, row1):
-        return [[row0, 0, 0, 0], [0, row1, 0, 0], [0] * 4, [0] * 4]
 
-    shorter_piece = _augment_case(stuffed, matching, 3, demand, left(9, 5))
-    least_left = _augment_case(stuffed, matching, 3, demand, left(8, 2))
-    lower_row = _augment_case([[5, 0, 0, 5], [0, 5, 0, 5], [0, 0, 10, 0],
-                               [5, 5, 0, 0]], matching, 3, demand, left(8, 8))
-    done_first = _augment_case(stuffed, matching, 3, demand, left(5, 0))
-    lowest_free = _augment_case([[5, 0, 0, 5],
-                                 [0, 2, 0, 8],
-                                 [0, 0, 10, 0],
-                                 [0, 5, 0, 5]], ((0, 0), (2, 2)), 3)
-    return (shorter_piece == [3, 1, 2, 0] and least_left == [0, 3, 2, 1]
-            and lower_row == [3, 1, 2, 0] and done_first == [0, 3, 2, 1]
-            and lowest_free == [0, -1, 2, 1])
+def _end_column_case():
+    # Free row 3 reaches free column 3 at once and free column 2 through
+    # row 0. The longer path wins only when it gains a wanted pair.
+    stuffed = [[5, 0, 5, 0],
+               [0, 10, 0, 0],
+               [0, 0, 5, 5],
+               [5, 0, 0, 5]]
+    matching = ((0, 0), (1, 1))
+    gain = [[0] * 4, [0] * 4, [0] * 4, [1, 0, 0, 0]]
+    plain = [[0] * 4] * 4
+    return (_augment_case(stuffed, matching, 3, gain) == [2, 1, -1, 0]
+            and _augment_case(stuffed, matching, 3, plain) == [0, 1, -1, 3])
+
+
+def _level_case():
+    # Level 2 takes the diagonal once. At level 0 the wanted off-diagonal
+    # pairs go first although column 0 is the lower free column for row 0.
+    demand = np.array([[5, 1], [1, 5]])
+    stream = decompose(demand, demand, capacity=6)
+    return stream == [([0, 1], 4, [4, 4]), ([1, 0], 1, [1, 1]), ([0, 1], 1, [1, 1])]
 
 
 def _internal_error_case():

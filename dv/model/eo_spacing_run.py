@@ -4,6 +4,7 @@
 # ----------------------------------------------------------------------------
 
 import argparse
+import multiprocessing
 import os
 import sys
 
@@ -41,13 +42,16 @@ def largest_gaps(calendar, ports=model.PORTS, frame_slots=model.FRAME_SLOTS):
 
 def measure(seed):
     demand = model.random_full_demand(seed)
-    result = model.run(demand)
-    if result.status != model.STATUS_OK:
-        raise RuntimeError(f"seed {seed}: {result.status}")
-    largest = largest_gaps(result.calendar)
+    work = model.Work()
+    stuffed = model.stuff(demand)
+    stream = model.decompose(stuffed, demand, work=work)
+    calendar = model.spread(stream)
+    if model.fault_calendar(calendar, demand):
+        raise RuntimeError(f"seed {seed}: calendar does not reserve the demand")
+    largest = largest_gaps(calendar)
     # Miss when gap > 2 x 1,008 / k, compared in integers
     miss = largest * demand > 2 * model.CAPACITY
-    return demand, largest, miss, result.perm_count
+    return demand, largest, miss, len(stream), work.cycles()
 
 
 def main(argv=None):
@@ -56,6 +60,7 @@ def main(argv=None):
                     "over random full demand matrices.")
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--last-seed", type=int, default=200)
+    parser.add_argument("--jobs", type=int, default=4, help="worker processes")
     args = parser.parse_args(argv)
 
     ports = model.PORTS
@@ -64,11 +69,12 @@ def main(argv=None):
     misses_per_input = np.zeros(ports, dtype=np.int64)
     perm_counts = []
     connections = 0
-    for seed in seeds:
-        demand, largest, miss, perm_count = measure(seed)
+    with multiprocessing.Pool(max(1, args.jobs)) as pool:
+        results = pool.map(measure, seeds)
+    for seed, (demand, largest, miss, perm_count, cycles) in zip(seeds, results):
         connections += int(np.count_nonzero(demand))
         misses_per_input += miss.sum(axis=1)
-        perm_counts.append((seed, perm_count, int(miss.sum())))
+        perm_counts.append((seed, perm_count, int(miss.sum()), cycles))
         for i, j in np.argwhere(miss):
             k = int(demand[i, j])
             misses.append((seed, int(i), int(j), k, int(largest[i, j]),
@@ -87,12 +93,14 @@ def main(argv=None):
                                for i in range(start, start + 8)))
 
     print("\nPermutations per matrix")
-    print(f"{'seed':>6} {'perms':>6} {'misses':>7}")
-    for seed, perm_count, miss_count in perm_counts:
-        print(f"{seed:>6} {perm_count:>6} {miss_count:>7}")
-    counts = [count for _, count, _ in perm_counts]
+    print(f"{'seed':>6} {'perms':>6} {'misses':>7} {'cycles':>8}")
+    for seed, perm_count, miss_count, cycles in perm_counts:
+        print(f"{seed:>6} {perm_count:>6} {miss_count:>7} {cycles:>8}")
+    counts = [count for _, count, _, _ in perm_counts]
+    cycles = [cycle for _, _, _, cycle in perm_counts]
     print(f"perm_count min {min(counts)} mean {np.mean(counts):.1f} "
           f"max {max(counts)} (target at most {PERM_COUNT_TARGET})")
+    print(f"decomposition cycle estimate min {min(cycles)} max {max(cycles)}")
 
     clean = connections - len(misses)
     percent = 100.0 * clean / connections
