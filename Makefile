@@ -55,16 +55,21 @@ include dv/formal/formal.mk
 
 test: model-test engine-test tb-test
 
+SPACING_JOBS ?= 4
+
+# Targets 3 and 2 over the 200 random full demands, summary lines only
 model-test:
 	$(PYTHON) dv/model/eo_schedule_model.py --selftest
 	$(PYTHON) dv/model/eo_ref_model.py --selftest
+	mkdir -p $(BUILD)
+	$(PYTHON) dv/model/eo_spacing_run.py --jobs $(SPACING_JOBS) > $(BUILD)/spacing.log; \
+	  status=$$?; tail -n 5 $(BUILD)/spacing.log; exit $$status
 
-# Target 3 over 200 random full demands in the reference model. Misses the
-# 95 % target (see the known issues in README.md), so it is not part of test.
+# The same run with every miss listed
 spacing:
 	mkdir -p $(BUILD)
-	$(PYTHON) dv/model/eo_spacing_run.py > $(BUILD)/spacing.log; status=$$?; \
-	  tail -n 4 $(BUILD)/spacing.log; exit $$status
+	$(PYTHON) dv/model/eo_spacing_run.py --jobs $(SPACING_JOBS) > $(BUILD)/spacing.log; \
+	  status=$$?; cat $(BUILD)/spacing.log; exit $$status
 
 clean:
 	rm -rf $(BUILD)

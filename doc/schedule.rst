@@ -10,23 +10,27 @@ calendar. R[i][j] is the number of data slots per frame that input i reserves
 toward output j. The engine runs four steps in a fixed order: it checks the
 demand, stuffs it to exact line sums, decomposes the stuffed matrix into
 weighted permutations, and the slot spreader writes every permutation into
-calendar rows. Every choice inside these steps is fixed below, so the RTL and
-the reference model produce the same permutation stream and the same calendar
-bit for bit.
+calendar rows. Every permutation weight is a power of two and the weights
+fall along the stream, so each permutation of weight 2^b starts at a multiple
+of 2^b in the spread index and lands on slots spaced exactly 1,024 / 2^b
+apart. Every choice inside these steps is fixed below, so the RTL and the
+reference model produce the same permutation stream and the same calendar bit
+for bit.
 
 Rows of a matrix are inputs and columns are outputs throughout. C denotes the
-number of data slots per frame and N the number of ports. The sizes are given
-in the following table.
+number of data slots per frame, F the number of slots per frame and N the
+number of ports. The sizes are given in the following table.
 
 =============================== ============ ==========
 Quantity                        Production   Proof
 =============================== ============ ==========
 Ports N                         32           4
-Slots per frame                 1,024        16
+Slots per frame F               1,024        16
 Control slot period             64           8
 Data slots per frame C          1,008        14
 Demand entry width              10 bits      10 bits
-Permutation bound N^2 - N + 1   993          13
+Top level T (2^T at most C)     9            3
+Permutation bound (section 4.6) 592          10
 =============================== ============ ==========
 
 The engine keeps four matrices. R is the demand as written by software, D is
@@ -90,129 +94,194 @@ The decomposition starts with D' = D and R' = R.
 4.1 State
 ---------
 
-The support is an N x N bitset in which bit (i, j) is set while D'[i][j] is
-above zero. The matching pairs some rows with some columns, one to one, and
-every matched pair is in the support. A row or column outside the matching is
-free. For every matched row the engine holds three values of its matched pair
-(i, j): D'[i][j], R'[i][j] and R[i][j].
+Every pair (i, j) with R[i][j] above zero has a block level t[i][j], the
+largest t with 2^t at most R[i][j]. A pair with R[i][j] = 0 has no block
+level. The pair is settled once it has been placed in a permutation of level
+t[i][j] or higher.
 
-The matching is empty when the decomposition starts. The engine then produces
-permutations until the weights given out add up to C. For each permutation it
-augments every free row, from row 0 to row N - 1, forms the weight and the
-reserved counts, emits the permutation, and updates D', R', the support and the
-matching. Every augmentation sees the matching left by the one before it.
+The decomposition runs through the levels b = T, T - 1, down to 0, and every
+permutation formed at level b has weight 2^b. The engine holds the following
+N x N bitsets and registers.
 
-4.2 Augmenting path search
---------------------------
+================ ============================================================
+State            Content
+================ ============================================================
+Support S        Bit (i, j) set while D'[i][j] is at least 2^b
+Wanted W         Bit (i, j) set while t[i][j] is at least b and the pair is
+                 not settled
+Settled          Bit (i, j) set once the pair is settled
+Matching         Matched column m(i) of every matched row, matched row of
+                 every matched column, and the set of free columns
+================ ============================================================
 
-The search from free row u is a breadth-first search in levels over the
-support. Level 0 holds the frontier F0 = {u}, and the set V of visited columns
-starts empty. Level k (from 1 on) is formed as follows.
+Every matched pair is in S. For every matched row the engine also holds
+D', R' and t of its matched pair.
 
-1. The reached columns are the OR of the support rows of every row in
-   frontier F(k-1).
-2. The new columns N(k) are the reached columns that are not in V. If N(k) is
-   empty the engine stops with an internal error and reports u as the error
-   index.
-3. N(k) is added to V.
-4. If N(k) holds a free column, the lowest-index free column of N(k) is the
-   end column e and the search ends at level k.
-5. Otherwise every column of N(k) is matched, and the rows matched to them
-   form frontier F(k).
+4.2 Order of Work
+-----------------
 
-Only the free row u belongs to F0, and every later frontier holds matched rows
-only, so each matched row appears in at most one frontier. The search ends
-within N levels.
+The decomposition starts at level T with an empty matching, and S and W are
+formed for that level. It produces permutations until the weights given out
+add up to C. For each permutation the engine searches from every free row,
+from row 0 to row N - 1, as in section 4.3, and every search sees the
+matching left by the one before it.
 
-4.3 Walk-back
--------------
-
-The path is walked back from the end column e, found at level k, using the
-matching as it stood when the search ended. The parent of a column c found at
-level m is chosen among the rows of F(m-1) whose support bit for c is set.
-For m = 1 the only candidate is u. For m above 1 every candidate r is matched
-to a column m(r), and the parent is the candidate with the smallest key
-below, compared field by field.
-
-1. The shorter piece, min(R[r][m(r)] - R'[r][m(r)], R'[r][m(r)]), which is the
-   number of slots of that connection already placed or still to place,
-   whichever is fewer.
-2. D'[r][m(r)].
-3. The row index r.
-
-The parent p of column c is matched to c, and its old column m(p) is the next
-column to walk back, at level m - 1. The walk ends when u is matched to a
-column of N(1). The end column leaves the set of free columns, and every other
-column on the path changes rows.
-
-The key was first the least D' with ties to the lower row, and it was changed
-to the shorter piece because that raised the connections without a miss in
-the spacing run of section 8 from 89.991 % to 92.348 %, since moving the
-candidate with the smallest share splits the fewest reserved slots away from
-the main run of a connection. A pair whose real demand is used up (R' = 0) has
-the smallest possible key of zero, so its move costs no spacing.
-
-4.4 Weight and reserved counts
-------------------------------
+A search that finds no free column ends the level. The level drops by one, S
+and W are formed again for the new level, and the search from the same row is
+repeated. The matching is kept across the level change, since a pair with D'
+of at least 2^(b+1) stays in S at level b. A search that fails at level 0
+stops the engine with an internal error and reports the row as the error
+index.
 
 Once every row is matched the matching is a permutation P, where P[j] is the
-input matched to output j. Its weight is w = min over j of D'[P[j]][j]. The
-reserved count of output j is r[j] = min(w, R'[P[j]][j]).
+input matched to output j, and it is emitted with weight w = 2^b (section
+4.5).
 
-4.5 Update
-----------
+4.3 Augmenting Path Search
+--------------------------
 
-For every output j the engine subtracts w from D'[P[j]][j] and r[j] from
-R'[P[j]][j]. A pair whose D' reaches zero leaves the support and the matching,
-so its row and its column become free. The next permutation starts from the
-matching that remains.
+The search from free row u is a breadth-first search in layers over S that
+also carries a cost for every column it reaches. The cost of a path is the
+number of wanted pairs it takes out of the matching minus the number of
+wanted pairs it puts in.
+
+Layer 0 holds the frontier F0 = {u}, and the set V of visited columns starts
+empty. Layer k (from 1 on) is formed as follows.
+
+1. The reached columns are the OR of the S rows of every row in F(k-1). The
+   new columns N(k) are the reached columns that are not in V. If N(k) is
+   empty, the search fails.
+2. N(k) is added to V.
+3. Every row r of F(k-1) has a base cost. The base of u is 0. The base of a
+   matched row r is cost(m(r)) + W[r][m(r)], because moving r off its column
+   takes that pair out of the matching.
+4. Row r offers column c the key base(r) - W[r][c] when S[r][c] is set.
+   Every column c of N(k) takes the smallest key offered to it as cost(c),
+   and the row that offered it as its parent p(c). Equal keys go to the lower
+   row.
+5. If N(k) holds a free column, the free column of N(k) with the smallest
+   cost is the end column e, equal costs going to the lower column, and the
+   search ends at layer k.
+6. Otherwise every column of N(k) is matched, and the rows matched to them
+   form frontier F(k).
+
+Only u belongs to F0, and every later frontier holds matched rows only, so
+each row appears in at most one frontier. Each layer adds at least one column
+to V, so a search ends within N layers. A search fails only when S has no
+perfect matching, because the difference between the matching and a perfect
+matching of S would contain an augmenting path from u.
+
+4.4 Walk-back
+-------------
+
+The path is walked back from e using the matching as it stood when the
+search ended. The parent p = p(c) of the current column c is matched to c.
+If p is u the walk ends, and otherwise the old column m(p) of p becomes the
+current column. The end column leaves the set of free columns, and every
+other column on the path changes rows.
+
+4.5 Weight, Reserved Counts and Update
+--------------------------------------
+
+The weight of permutation P is w = 2^b, and every pair (P[j], j) has D' of
+at least w because it is in S. The reserved count of output j is r[j] =
+min(w, R'[P[j]][j]).
+
+For every output j, with i = P[j], the engine subtracts w from D'[i][j] and
+r[j] from R'[i][j]. If t[i][j] is at most b, the pair becomes settled and its
+W bit is cleared. If D'[i][j] is now below w, the pair leaves S and the
+matching, so its row and its column become free. The next permutation starts
+from the matching that remains, so a pair that stays matched takes
+consecutive blocks of 2^b spread indices.
 
 R' never exceeds D' for any pair, so R' of a pair reaches zero no later than
 its D'.
 
-4.6 Termination and bound
--------------------------
+4.6 Termination and Bounds
+--------------------------
 
-Every row and every column of D' sums to the same remaining total, so a
-perfect matching exists in the support and the search of section 4.2 always
-finds a free column. The internal error therefore cannot occur after a
-correct stuffing. The decomposition ends when the weights add up to C, and D'
-and R' are then all zero.
+Every row and every column of D' sums to the same remaining total L. At level
+0, S holds every pair with D' above zero and has a perfect matching, so the
+internal error cannot occur after a correct stuffing. The decomposition ends
+when the weights add up to C, and D' and R' are then all zero.
 
-Each permutation clears at least one support bit, and the last one clears N
-bits at once, so at most N^2 - N + 1 permutations are produced (993 at
-production size).
+A level b of at least 1 ends only when S has no perfect matching. By Hall's
+condition, k rows whose S bits lie in k - 1 columns then leave at most
+k (N + 1 - k)(2^b - 1) of their total outside those columns, so L is at most
+L(b) = min(C, H (2^b - 1)) when level b ends, with H = 272 at production size
+and 6 at proof size (the largest k (N + 1 - k)). With L(0) = 0 and
+L(T + 1) = C, level b produces at most (L(b + 1) - L(b)) / 2^b permutations,
+which bounds the stream at 592 permutations at production size (10 at proof
+size).
 
 The following properties hold for every permutation stream and are checked by
 the reference model and the formal proofs.
 
-* Every P is a permutation, and every pair (P[j], j) is in the support when the
-  permutation is formed.
-* The weights add up to C, and the sum over permutations of w times P equals D.
+* Every P is a permutation, and every pair (P[j], j) has D' of at least w
+  when the permutation is formed.
+* Every weight is a power of two, no weight exceeds the one before it, and
+  the weights add up to C.
+* The sum over permutations of w times P equals D.
 * Every r[j] lies between 0 and w, and the sum of the reserved counts of every
   pair equals R.
-* The number of permutations is at most N^2 - N + 1.
+* The number of permutations is at most the bound above.
+
+4.7 Hardware Cost
+-----------------
+
+Every step above is a bounded operation on bitsets and registers, and no step
+searches a RAM. The mapping assumed for the cycle bound is given in the
+following table, where L is the latency of an N-input compare tree
+(ceil(log2(N) / 2), so 3 at production size and 1 at proof size).
+
+============== ================================================== ============
+Step           Operation                                          Cycles
+============== ================================================== ============
+Level start    S and W formed one row a cycle from D', t and       N + 1
+               Settled (a compare of every entry of the row
+               against 2^b and b)
+Search start   Frontier set to u and V cleared                     2
+Search layer   OR of the selected S rows, then N compare trees    L + 2
+               (one per column) of the N offers, each a 7-bit
+               signed key and a 5-bit row, and one tree over the
+               free columns of N(k)
+Walk step      Read p(c) and m(p), update two matching entries    1
+Permutation    Weight, N reserved counts, N subtractions, S, W,   L + 7
+               Settled and matching updates of the N pairs
+Spread row     One shadow row write                               1
+============== ================================================== ============
+
+Within a level only the N matched pairs change D', R', S and W, so those bits
+are updated in the permutation step and the full N x N form is needed only at
+a level start. The cost, base and key values lie between -N and N.
+
+A pair leaves the matching at most once per level, because it cannot rejoin S
+at that level once D' is below 2^b. A run therefore makes at most
+N + N^2 (T + 1) searches that succeed and T that fail. With at most N layers
+and N walk steps per search, the decomposition takes at most 10,281 x 194
+cycles plus 592 permutations, 10 level starts, the check and
+stuffing passes (2 N^2 + 8) and the C shadow rows, which is 2,003,828 cycles
+at production size and 1,432 at proof size. The reference model counts the
+steps of every run and reports its estimate with these costs (section 8.3).
 
 5 Spread Table
 ==============
 
-The data slots are the slots s with s mod 64 not equal to 0, in ascending
-order, so data slot index 0 is slot 1 and index 1,007 is slot 1,023. For n
-from 0 to C - 1 the hash is h(n) = (n x 2,654,435,769) mod 2^32. The
-multiplier is odd, so the C hashes are distinct, and rank(n) is the number of
-hashes smaller than h(n).
+The data slots are the slots s with s mod 64 not equal to 0. For n from 0 to
+C - 1, SPREAD[n] = F - 1 - rev(n), where rev reverses the 10 index bits (4 at
+proof size). A slot F - 1 - rev(n) is a control slot exactly when the top 6
+bits of n are all ones, which is the case for n from C on, so the table maps
+0 to C - 1 onto the data slots one to one.
 
-SPREAD[n] is the data slot whose index is rank(n). This direction is used
-because consecutive n then take consecutive points of the golden-ratio
-sequence, so any run of k consecutive n lands on slots whose gaps take at most
-three sizes close to C/k.
-
-The first entries at production size are given in the following table.
+An aligned block of 2^b spread indices (a start that is a multiple of 2^b)
+lands on 2^b slots spaced exactly F / 2^b apart, and the largest aligned
+blocks are the slots with the lowest bits set to 1. The first entries at
+production size are given in the following table.
 
 ====== ====== ====== ====== ====== ====== ====== ====== ======
 n      0      1      2      3      4      5      6      7
 ====== ====== ====== ====== ====== ====== ====== ====== ======
-SPREAD 1      633    242    875    484    93     726    335
+SPREAD 1023   511    767    255    895    383    639    127
 ====== ====== ====== ====== ====== ====== ====== ====== ======
 
 At the proof size the same rule over the 14 data slots of a 16-slot frame with
@@ -221,7 +290,7 @@ a control slot every 8 gives the following table.
 ====== === === === === === === === === === === === === === ===
 n      0   1   2   3   4   5   6   7   8   9   10  11  12  13
 ====== === === === === === === === === === === === === === ===
-SPREAD 1   11  5   14  9   3   12  6   15  10  4   13  7   2
+SPREAD 15  7   11  3   13  5   9   1   14  6   10  2   12  4
 ====== === === === === === === === === === === === === === ===
 
 Both tables are held as constants in the package ``eo_spread_pkg``, which is
@@ -233,7 +302,8 @@ generated by ``dv/model/eo_gen_spread.py``.
 The spreader keeps the cumulative index n, which is zero at the start of a run
 and is the sum of the weights of the permutations already spread. Permutation
 P with weight w and reserved counts r is written to the shadow rows
-SPREAD[n + t] for t from 0 to w - 1, and n then grows by w.
+SPREAD[n + t] for t from 0 to w - 1, and n then grows by w. The weights fall
+and are powers of two, so n is a multiple of w whenever a permutation starts.
 
 In row SPREAD[n + t] the entry of output j holds the input select P[j], and
 its reserved bit is set when t is below r[j]. Output j is therefore reserved
@@ -267,7 +337,8 @@ The directed cases are listed in the following table.
 Case           Demand
 ============== ==============================================================
 zero           All zero, stuffed to 1,008 times the identity
-single_perm    1,008 times one permutation, one permutation of weight 1,008
+single_perm    1,008 times one permutation, given out as that permutation
+               six times with weights 512, 256, 128, 64, 32 and 16
 full_port      Input 5 reserved to output 9 in all 1,008 slots beside sparse
                demand
 row_over       Row 17 sums to 1,009 (error index 17)
@@ -302,14 +373,15 @@ because the shadow keeps its contents.
 
 ``dv/model/eo_check_weights.py`` checks a vector set without the model's
 code. It recomputes the stuffed matrix on its own and checks that the weights
-times the permutations sum back to it, that the reserved counts sum back to
-R, and that the calendar reserves exactly R in data rows that are all
-permutations.
+are falling powers of two, that the weights times the permutations sum back
+to it, that the reserved counts sum back to R, that the stream holds at most
+592 permutations, and that the calendar reserves exactly R in data rows that
+are all permutations.
 
 8 Slot Spacing
 ==============
 
-8.1 Random full demand
+8.1 Random Full Demand
 ----------------------
 
 A random full demand has every one of the 1,024 pairs above zero and every row
@@ -328,7 +400,7 @@ Every row and column of R then sums to at most 32 + 976 = 1,008. Over seeds 1
 to 200 the matrices load the element to between 93 % and 96 % (94 % on
 average), with entries from 1 to 91.
 
-8.2 Gap measure
+8.2 Gap Measure
 ---------------
 
 A connection is a pair with R[i][j] = k above zero. Its slots are the k rows
@@ -338,36 +410,75 @@ last slot to the first slot of the next frame included (1,024 minus the last
 plus the first). A connection misses when its largest gap is above 2 x 1,008 /
 k. A connection with k = 1 has one gap of 1,024 and never misses.
 
-8.3 Measured results
+A settled pair with k up to 126 never misses. Its first permutation in the
+stream has a level of at least t, so its first min(2^level, k) reserved rows
+begin with an aligned block of 2^t spread indices, whose slots are 1,024 / 2^t
+apart, and 1,024 / 2^t is at most 2 x 1,008 / k for k up to 126. Every miss
+therefore comes from a pair that was never settled.
+
+8.3 Measured Results
 --------------------
 
-``dv/model/eo_spacing_run.py`` draws seeds 1 to 200, runs the model, and prints
-every miss (seed, input, output, k, largest gap, limit), the misses per input,
-the permutation count of every matrix, and the share of connections without a
-miss. It exits with a failure below 95 % or above 994 permutations. The run
-takes about 12 seconds.
+``dv/model/eo_spacing_run.py`` (``make spacing``) draws seeds 1 to 200, runs
+the model, and prints every miss (seed, input, output, k, largest gap,
+limit), the misses per input, the permutation count and cycle estimate of
+every matrix, and the share of connections without a miss. It exits with a
+failure below 95 % or above 994 permutations. ``make model-test`` runs the
+same check and prints only the summary.
 
-The results of ``python3 dv/model/eo_spacing_run.py`` for the walk-back keys
-that were measured are given in the following table. The specified key is the
-shorter piece.
+The specified algorithm gives the results in the following table, from
+``make spacing`` over seeds 1 to 200.
 
-==================== =========== =========== ============ ============ ==========
-Walk-back key        Without     Misses      Misses on    Fewest       Largest
-                     miss        in all      input 0      misses on    permutation
-                                                          one input    count
-==================== =========== =========== ============ ============ ==========
-Lowest row           85.639 %    29,411      5,348        262          649
-Least D'             89.991 %    20,499      740          530          610
-Shorter piece        92.348 %    15,672      523          437          636
-==================== =========== =========== ============ ============ ==========
+================================================ ==========================
+Figure                                           Result
+================================================ ==========================
+Connections without a miss                       202,121 of 204,800
+                                                 (98.692 %)
+Permutations per matrix                          109 to 118
+Decomposition cycle estimate (section 4.7 costs) 25,496 to 27,242
+================================================ ==========================
 
-A lowest-row walk-back concentrates the misses on the low inputs (5,348 on
-input 0 against 262 on input 31). Both other keys spread the misses evenly
-over the inputs.
+The 2,679 misses fall on connections of 4 to 91 slots, 1,834 of them between
+34 and 47 slots, which ask for a block of 32 that their row or column could
+not give at level 5.
 
-Target 3 (at least 95 % of connections without a miss) is not met by this
-algorithm. Two in five of the walk-back moves that split a connection by a
-tenth of its slots or more have a single candidate, so no choice of key can
-avoid them.
-Target 2 is met, with 584 to 636 permutations per matrix against the limit of
-994.
+Two earlier designs kept the golden-ratio spread table (rank of n x
+2,654,435,769 mod 2^32) and a decomposition whose weight was the least D' of
+the matching. Their results over seeds 1 to 200 are given in the following
+table, beside the specified design. The second row was measured with a
+modified copy of the model that is not kept in the tree.
+
+=========================================================== ============ =============
+Design                                                      Without miss Permutations
+=========================================================== ============ =============
+Least-D' weights, first free column, walk-back by shorter   92.348 %     584 to 636
+piece of the moved pair
+Least-D' weights, cheapest path over all layers with the    93.185 %     599 to 648
+shorter piece as a share of k as the cost of a move
+Power-of-two levels, cheapest path in wanted pairs (this    98.692 %     109 to 118
+specification)
+=========================================================== ============ =============
+
+With the golden-ratio table a connection that occupies one run of spread
+indices never misses, but every pair that leaves the matching forces at
+least one matched pair off its column. A connection split into two runs
+missed in 9 % of cases, three runs in 38 %. Power-of-two levels with aligned
+blocks remove the dependence on runs.
+
+Variants of the specified algorithm, each differing from it in one rule, were
+measured with modified copies of the model and are given in the following
+table.
+
+=================================================================== ========== ============
+Variant                                                             Seeds      Without miss
+=================================================================== ========== ============
+Specified                                                           1 to 200   98.692 %
+Search continued past the first free layer, longer path taken       1 to 200   98.706 %
+only when cheaper
+Specified                                                           1 to 20    98.721 %
+Matching emptied at every level change                              1 to 20    98.286 %
+Matching emptied at every permutation                               1 to 20    96.821 %
+=================================================================== ========== ============
+
+The longer search gains 0.014 points for more search layers and logic, so it
+is not used.

@@ -12,6 +12,7 @@ PORTS = 32
 FRAME_SLOTS = 1024
 CONTROL_PERIOD = 64
 CAPACITY = FRAME_SLOTS - FRAME_SLOTS // CONTROL_PERIOD
+PERMUTATION_BOUND = 592
 
 
 # ============================================================================
@@ -114,12 +115,16 @@ def check_prefix(prefix):
 
     if perm_count != weights.size:
         faults.append(f"perm_count {perm_count}, stream has {weights.size} lines")
-    if perm_count > PORTS * PORTS - PORTS + 1:
+    if perm_count > PERMUTATION_BOUND:
         faults.append(f"{perm_count} permutations exceed the bound")
     if weights.sum() != CAPACITY:
         faults.append(f"weights sum to {weights.sum()}")
     if (weights <= 0).any():
         faults.append("a weight is zero")
+    elif (weights & (weights - 1)).any():
+        faults.append("a weight is not a power of two")
+    if (np.diff(weights) > 0).any():
+        faults.append("a weight exceeds the one before it")
     if (counts < 0).any() or (counts > weights[:, None]).any():
         faults.append("a reserved count exceeds its weight")
     if not (np.sort(selects, axis=1) == np.arange(PORTS)).all():

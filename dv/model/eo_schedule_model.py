@@ -140,24 +140,25 @@ def block_level(real):
     return int(real).bit_length() - 1
 
 
+def tree_latency(ports=PORTS):
+    """Pipeline stages of an N-input compare tree, two tree levels a cycle."""
+    return ((ports - 1).bit_length() + 1) // 2
+
+
 @dataclass
 class Work:
     searches: int = 0
-    search_levels: int = 0
+    search_layers: int = 0
     walk_steps: int = 0
     units: int = 0
     level_starts: int = 0
 
     def cycles(self, ports=PORTS):
-        return (self.searches * CYCLES_SEARCH + self.search_levels * CYCLES_SEARCH_LEVEL
-                + self.walk_steps + self.units * CYCLES_UNIT
+        # Cycle costs assumed for the engine steps, as in the specification
+        latency = tree_latency(ports)
+        return (self.searches * 2 + self.search_layers * (latency + 2)
+                + self.walk_steps + self.units * (latency + 7)
                 + self.level_starts * (ports + 1))
-
-
-# Cycle estimate of one engine step, used for the target 2 figure
-CYCLES_SEARCH = 2
-CYCLES_SEARCH_LEVEL = 2
-CYCLES_UNIT = 4
 
 
 class _Matcher:
@@ -209,7 +210,7 @@ class _Matcher:
             for row in frontier:
                 reached |= support[row]
             new_columns = reached & ~visited
-            self.work.search_levels += 1
+            self.work.search_layers += 1
             if not new_columns:
                 break
             visited |= new_columns
@@ -242,8 +243,9 @@ class _Matcher:
                     low = (free & -free).bit_length() - 1
                     if level_best is None or low < level_best[1]:
                         level_best = (key, low)
-            if level_best and (found is None or level_best[0] < found[0]):
+            if level_best:
                 found = level_best
+                break
 
             frontier = [self.match_column[j] for j in _bits(new_columns & ~self.free_columns)]
 
@@ -717,7 +719,7 @@ def selftest():
             permutation_bound() == 592 and permutation_bound(4, 14) == 10, log)
     _expect("decompose: parent frees the pair that is not wanted",
             _parent_case(), log)
-    _expect("decompose: end column by cost, then level, then index",
+    _expect("decompose: end column by cost, then index, at the first free layer",
             _end_column_case(), log)
     _expect("decompose: level order and wanted pairs on a 2 x 2 case",
             _level_case(), log)
@@ -797,17 +799,24 @@ def _parent_case():
 
 
 def _end_column_case():
-    # Free row 3 reaches free column 3 at once and free column 2 through
-    # row 0. The longer path wins only when it gains a wanted pair.
-    stuffed = [[5, 0, 5, 0],
+    # Free row 3 reaches free columns 2 and 3 at once and takes the one that
+    # gains a wanted pair. Column 0 would gain one through row 0 a layer
+    # later, but the search ends at the first layer with a free column.
+    stuffed = [[10, 0, 0, 0],
                [0, 10, 0, 0],
                [0, 0, 5, 5],
-               [5, 0, 0, 5]]
+               [0, 0, 5, 5]]
     matching = ((0, 0), (1, 1))
-    gain = [[0] * 4, [0] * 4, [0] * 4, [1, 0, 0, 0]]
     plain = [[0] * 4] * 4
-    return (_augment_case(stuffed, matching, 3, gain) == [2, 1, -1, 0]
-            and _augment_case(stuffed, matching, 3, plain) == [0, 1, -1, 3])
+    gain = [[0] * 4, [0] * 4, [0] * 4, [0, 0, 0, 1]]
+    later = [[5, 0, 5, 0],
+             [0, 10, 0, 0],
+             [0, 0, 5, 5],
+             [5, 0, 0, 5]]
+    later_gain = [[0] * 4, [0] * 4, [0] * 4, [1, 0, 0, 0]]
+    return (_augment_case(stuffed, matching, 3, plain) == [0, 1, -1, 2]
+            and _augment_case(stuffed, matching, 3, gain) == [0, 1, -1, 3]
+            and _augment_case(later, matching, 3, later_gain) == [0, 1, -1, 3])
 
 
 def _level_case():

@@ -108,8 +108,10 @@ def main(argv=None):
           f"{len(seeds)} matrices have no miss: {percent:.3f} % "
           f"(target at least {SPACING_TARGET:.0f} %)")
 
-    passed = percent >= SPACING_TARGET and max(counts) <= PERM_COUNT_TARGET
-    return 0 if passed else 1
+    checks = (percent >= SPACING_TARGET, max(counts) <= PERM_COUNT_TARGET)
+    passed = sum(checks)
+    print(f"targets 3 and 2 on the model: {passed} passed, {len(checks) - passed} failed")
+    return 0 if all(checks) else 1
 
 
 if __name__ == "__main__":

@@ -305,25 +305,21 @@ module eo_engine_tb #(
   // ==========================================================================
   // Spread index of every data row
   // ==========================================================================
-  // Computed here from the hash rule, only to name the permutation behind a
-  // mismatching row.
+  // Computed here from the reversed-bits rule, only to name the permutation
+  // behind a mismatching row.
 
   int spread_index[SLOTS];
 
   function automatic void build_spread_index();
-    longint unsigned hash[CAPACITY];
-    int              rank;
-    int              data_row[CAPACITY];
-    int              count = 0;
-    for (int row = 0; row < SLOTS; row++) begin
-      spread_index[row] = -1;
-      if (row % CONTROL != 0) data_row[count++] = row;
-    end
-    for (int n = 0; n < CAPACITY; n++) hash[n] = (longint'(n) * 64'd2654435769) & 64'hFFFF_FFFF;
+    int width = $clog2(SLOTS);
+    int reversed;
+    for (int row = 0; row < SLOTS; row++) spread_index[row] = -1;
     for (int n = 0; n < CAPACITY; n++) begin
-      rank = 0;
-      for (int m = 0; m < CAPACITY; m++) if (hash[m] < hash[n]) rank++;
-      spread_index[data_row[rank]] = n;
+      reversed = 0;
+      for (int position = 0; position < width; position++) begin
+        reversed |= ((n >> position) & 1) << (width - 1 - position);
+      end
+      spread_index[SLOTS-1-reversed] = n;
     end
   endfunction
 
