@@ -322,7 +322,8 @@ matrix, the permutation stream and the calendar, and writes the files that the
 engine testbench reads. It takes the demand from a seed (the random full
 demand of section 8.1), from a demand file, or from a named directed case, and
 writes the files named by an output prefix. Its self-test checks the
-invariants of section 4.6 on hand-made cases.
+invariants of section 4.6 and the spacing of settled pairs (section 8.2) on
+hand-made cases.
 
 .. code-block:: text
 

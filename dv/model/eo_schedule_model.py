@@ -617,6 +617,28 @@ def fault_spread(stream, calendar, table=None):
     return faults
 
 
+def fault_block_spacing(stream, calendar, demand, control_period=CONTROL_PERIOD):
+    # A pair first placed at its block level or above, with at most 126
+    # slots, must have no gap above 2 x C / k
+    faults = []
+    frame_slots, ports = calendar.select.shape
+    capacity = frame_slots - frame_slots // control_period
+    first_weight = {}
+    for perm, weight, counts in stream:
+        for j, i in enumerate(perm):
+            if counts[j]:
+                first_weight.setdefault((i, j), weight)
+    for (i, j), weight in first_weight.items():
+        k = int(demand[i][j])
+        if k > 126 or weight < 1 << block_level(k):
+            continue
+        slots = np.flatnonzero(calendar.reserved[:, j] & (calendar.select[:, j] == i))
+        gaps = np.diff(np.append(slots, slots[0] + frame_slots))
+        if gaps.max() * k > 2 * capacity:
+            faults.append(f"pair ({i}, {j}) with {k} slots has a gap of {gaps.max()}")
+    return faults
+
+
 def fault_table(table, frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
     expect = data_slots(frame_slots, control_period)
     faults = []
@@ -688,6 +710,8 @@ def selftest():
                 not fault_calendar(result.calendar, demand), log)
         _expect(f"{name}: calendar rows follow the spread rule",
                 not fault_spread(result.stream, result.calendar), log)
+        _expect(f"{name}: settled pairs keep their gap limit",
+                not fault_block_spacing(result.stream, result.calendar, demand), log)
 
     # Single permutation of weight 1,008
     demand = cases["single_perm"]
@@ -758,6 +782,13 @@ def selftest():
     _expect("broken: calendar count check fails", fault_calendar(bad_calendar, demand), log)
     _expect("broken: spread rule check fails",
             fault_spread(result.stream, bad_calendar), log)
+    shuffled = spread_table()[::-1].copy()
+    shuffled[:504] = np.sort(shuffled[:504])
+    bad_calendar = Calendar(result.calendar.select.copy(), result.calendar.reserved.copy())
+    bad_calendar.select[shuffled] = result.calendar.select[spread_table()]
+    bad_calendar.reserved[shuffled] = result.calendar.reserved[spread_table()]
+    _expect("broken: block spacing check fails on another table",
+            fault_block_spacing(result.stream, bad_calendar, demand), log)
     bad_calendar = Calendar(result.calendar.select.copy(), result.calendar.reserved.copy())
     bad_calendar.select[64, 3] = 1
     _expect("broken: control row check fails", fault_calendar(bad_calendar, demand), log)

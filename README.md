@@ -67,10 +67,10 @@ prerequisites. It runs the targets below and closes with `N passed, N failed`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the element at production and proof size |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make test` | Model self-tests, the schedule unit testbench and the top-level cases |
+| `make test` | Model self-tests, targets 2 and 3 on the reference model, the schedule unit testbench and the top-level cases |
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
 | `make formal` | SymbiYosys proofs at proof size |
-| `make spacing` | Target 3 on the reference model (outside `make ci`) |
+| `make spacing` | Target 3 on the reference model with every miss listed (the summary also runs in `make test`) |
 | `make engine-spacing` | Target 3 on the RTL engine, 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports) |
 
@@ -84,7 +84,7 @@ named in each row. Targets are the element's requirements.
 | Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over 479,484 reserved cells in 16 cases at full size, including the skew limit, switchovers and engine calendars | `make test` (top-level cases) |
 | Permutations, full 32 x 32 demand | at most 994 | at most 623 (seeds 1 to 10), 584 to 636 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 15,306 | `make engine-test` |
-| Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 92.348 % (missed, misses listed per row) | `make engine-spacing` (RTL), `make spacing` (model) |
+| Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % on the reference model, misses listed per row; not yet measured on the RTL engine | `make spacing`, `make model-test` (model), `make engine-spacing` (RTL) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 122,799 cells, 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
@@ -102,10 +102,14 @@ Each entry below is a missing feature, a missed target or a test that fails.
   CREDIT_POOL reads zero, and target 4 is not measured. The case
   `credit_pool` fails for this reason and is reported by `make ci` without
   failing it.
-- Target 3 is missed: 92.348 % of connections have no gap above
-  2 x 1,008 / k, against 95 %. Two walk-back rules were measured (least D'
-  at 89.991 % and the shorter-piece rule now specified at 92.348 %), and no
-  rule within the specified algorithm reached 95 %.
+- The schedule engine RTL still implements the earlier decomposition (least
+  D' weights, golden-ratio order), which reached 92.348 % on target 3. The
+  Schedule Engine Algorithm now specifies power-of-two levels and a
+  reversed-bits spread table (98.692 % on the reference model), and the
+  spread table package is regenerated for it. Until the engine follows the
+  specification, `make engine-test`, `make engine-spacing` and the
+  top-level engine cases compare the RTL against vectors it does not
+  produce.
 - Counter values are not yet checked against the testbench's own event
   counts. The top-level cases check only that counter accesses complete.
 - 400 MHz is not shown at full size. Before placement the worst path
