@@ -205,14 +205,16 @@ Every row and every column of D' sums to the same remaining total L. At level
 internal error cannot occur after a correct stuffing. The decomposition ends
 when the weights add up to C, and D' and R' are then all zero.
 
-A level b of at least 1 ends only when S has no perfect matching. By Hall's
-condition, k rows whose S bits lie in k - 1 columns then leave at most
-k (N + 1 - k)(2^b - 1) of their total outside those columns, so L is at most
-L(b) = min(C, H (2^b - 1)) when level b ends, with H = 272 at production size
-and 6 at proof size (the largest k (N + 1 - k)). With L(0) = 0 and
-L(T + 1) = C, level b produces at most (L(b + 1) - L(b)) / 2^b permutations,
-which bounds the stream at 592 permutations at production size (10 at proof
-size).
+A level b of at least 1 ends only when S has no perfect matching, so by
+Hall's condition some k rows have all their S bits in k - 1 columns (fewer
+columns only tighten the bound). Each of these rows holds less than 2^b in
+each of its other N + 1 - k entries, so the k rows place at least
+k (L - (N + 1 - k)(2^b - 1)) into columns that hold (k - 1) L in all. L is
+therefore at most L(b) = min(C, H (2^b - 1)) when level b ends, where H is
+the largest k (N + 1 - k), 272 at production size and 6 at proof size. With
+L(0) = 0 and L(T + 1) = C, level b produces at most (L(b + 1) - L(b)) / 2^b
+permutations, which bounds the stream at 592 permutations at production size
+(10 at proof size).
 
 The following properties hold for every permutation stream and are checked by
 the reference model and the formal proofs.
