@@ -332,7 +332,13 @@ hand-made cases.
    python3 dv/model/eo_schedule_model.py --seed 7 --out build/engine/seed7
    python3 dv/model/eo_schedule_model.py --demand case.demand.hex --out build/engine/case
    python3 dv/model/eo_schedule_model.py --case full_port --out build/engine/full_port
+   python3 dv/model/eo_schedule_model.py --seed 7 --out build/engine/seed7 --trace
    python3 dv/model/eo_schedule_model.py --selftest
+
+With ``--trace`` the model also writes ``.trace.txt``, one line per search
+(level, free row, end column, path cost and the pairs matched along the path,
+or the failure that drops the level) and one line per permutation, to help
+locate the first search in which the RTL departs from the model.
 
 The directed cases are listed in the following table.
 

@@ -178,6 +178,7 @@ class _Matcher:
         self.free_columns = (1 << self.ports) - 1
         self.level = 0
         self.work = work if work is not None else Work()
+        self.trace = None
 
     def start_level(self, level):
         self.level = level
@@ -250,6 +251,8 @@ class _Matcher:
             frontier = [self.match_column[j] for j in _bits(new_columns & ~self.free_columns)]
 
         if found is None:
+            if self.trace is not None:
+                self.trace.append(f"level {self.level} row {free_row} fails")
             return False
 
         # Walk back with the matching as it stood when the search ended
@@ -266,17 +269,23 @@ class _Matcher:
             match_row[row] = column
             self.match_column[column] = row
         self.free_columns &= ~(1 << found[1])
+        if self.trace is not None:
+            pairs = " ".join(f"{row}:{column}" for row, column in reversed(path))
+            self.trace.append(f"level {self.level} row {free_row} end {found[1]} "
+                              f"cost {found[0]} path {pairs}")
         return True
 
 
-def decompose(stuffed, demand, capacity=CAPACITY, work=None):
+def decompose(stuffed, demand, capacity=CAPACITY, work=None, trace=None):
     """Return the permutation stream as (perm, weight, reserved counts).
 
     perm[j] is the input matched to output j and counts[j] the slots that
-    output j reserves among the weight rows of the permutation.
+    output j reserves among the weight rows of the permutation. A trace list
+    receives one line per search and per permutation.
     """
     matcher = _Matcher(np.asarray(stuffed, dtype=np.int64),
                        np.asarray(demand, dtype=np.int64), work)
+    matcher.trace = trace
     ports = matcher.ports
     residual = matcher.residual
     real_left = matcher.real_left
@@ -316,6 +325,8 @@ def decompose(stuffed, demand, capacity=CAPACITY, work=None):
                 matcher.match_column[j] = -1
                 matcher.free_columns |= 1 << j
         matcher.work.units += 1
+        if trace is not None:
+            trace.append(f"permutation {len(stream)} weight {weight}")
         stream.append((perm, weight, counts))
         remaining -= weight
     return stream
@@ -882,6 +893,8 @@ def main(argv=None):
     source.add_argument("--case", choices=DIRECTED_CASES, help="directed demand")
     source.add_argument("--selftest", action="store_true", help="check invariants")
     parser.add_argument("--out", help="output prefix, e.g. build/seed7")
+    parser.add_argument("--trace", action="store_true",
+                        help="also write every search to PREFIX.trace.txt")
     args = parser.parse_args(argv)
 
     if args.selftest:
@@ -900,6 +913,14 @@ def main(argv=None):
             return 2
     result = run(demand)
     write_case(args.out, result)
+    if args.trace and result.status != STATUS_DEMAND_ERROR:
+        lines = []
+        try:
+            decompose(result.stuffed, demand, trace=lines)
+        except InternalError:
+            pass
+        with open(args.out + ".trace.txt", "w") as handle:
+            handle.writelines(line + "\n" for line in lines)
     print(f"{args.out}: status {result.status}, perm_count {result.perm_count}, "
           f"error_index {result.error_index}")
     return 0
