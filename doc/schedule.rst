@@ -242,16 +242,31 @@ Step           Operation                                          Cycles
 Level start    S and W formed one row a cycle from D', t and       N + 1
                Settled (a compare of every entry of the row
                against 2^b and b)
-Search start   Frontier set to u and V cleared                     2
-Search layer   OR of the selected S rows, then N compare trees    L + 2
-               (one per column) of the N offers, each a 7-bit
-               signed key and a 5-bit row, and one tree over the
-               free columns of N(k)
+Search start   Frontier set to u, V cleared, base(u) = 0           2
+Search layer   Reached columns and N(k), then the N column trees, L + 2
+               then cost, parent, F(k) and the bases of F(k)
+Search end     End-column tree over the free columns of N(k)      L
 Walk step      Read p(c) and m(p), update two matching entries    1
 Permutation    Weight, N reserved counts, N subtractions, S, W,   L + 7
                Settled and matching updates of the N pairs
 Spread row     One shadow row write                               1
 ============== ================================================== ============
+
+The smallest-key choice of section 4.3 is made by one compare tree per
+column. Each row r holds its base as a biased value base(r) + N, which lies
+between 0 and 2N and fits in 7 bits at production size. Leaf r of the tree of
+column c is valid when r is in F(k-1), S[r][c] is set and c is in N(k), and
+it carries the 12-bit number {base(r) + N - W[r][c], r}. Every tree node
+passes on the smaller of its valid inputs, compared as unsigned numbers, so
+the key decides first and the lower row wins a tie. The tree has log2(N)
+levels, two of them per pipeline stage, which gives the L stages of a layer.
+Its output is written as cost(c) + N and p(c). The end-column tree has the
+same form over the columns, with leaf c valid when c is in N(k) and free and
+carrying {cost(c) + N, c}, so the smaller cost and then the lower column win.
+It runs once, in the layer that ends the search, because the next frontier
+depends only on whether N(k) holds a free column. The new bases are
+base(r) = cost(m(r)) + W[r][m(r)], an N-to-1 select of the cost registers by
+m(r) for every row of F(k).
 
 Within a level only the N matched pairs change D', R', S and W, so those bits
 are updated in the permutation step and the full N x N form is needed only at
@@ -260,11 +275,11 @@ a level start. The cost, base and key values lie between -N and N.
 A pair leaves the matching at most once per level, because it cannot rejoin S
 at that level once D' is below 2^b. A run therefore makes at most
 N + N^2 (T + 1) searches that succeed and T that fail. With at most N layers
-and N walk steps per search, the decomposition takes at most 10,281 x 194
-cycles plus 592 permutations, 10 level starts, the check and
-stuffing passes (2 N^2 + 8) and the C shadow rows, which is 2,003,828 cycles
-at production size and 1,432 at proof size. The reference model counts the
-steps of every run and reports its estimate with these costs (section 8.3).
+and N walk steps per search, the decomposition takes at most 10,281 x 197
+cycles plus 592 permutations, 10 level starts, the check and stuffing passes
+(2 N^2 + 8) and the C shadow rows, which is 2,034,671 cycles at production
+size and 1,503 at proof size. The reference model counts the steps of every
+run and reports its estimate with these costs (section 8.3).
 
 5 Spread Table
 ==============
@@ -444,7 +459,7 @@ Figure                                           Result
 Connections without a miss                       202,121 of 204,800
                                                  (98.692 %)
 Permutations per matrix                          109 to 118
-Decomposition cycle estimate (section 4.7 costs) 25,496 to 27,242
+Decomposition cycle estimate (section 4.7 costs) 33,665 to 35,861
 ================================================ ==========================
 
 The 2,679 misses fall on connections of 4 to 91 slots, 1,834 of them between

@@ -156,7 +156,7 @@ class Work:
     def cycles(self, ports=PORTS):
         # Cycle costs assumed for the engine steps, as in the specification
         latency = tree_latency(ports)
-        return (self.searches * 2 + self.search_layers * (latency + 2)
+        return (self.searches * (latency + 2) + self.search_layers * (latency + 2)
                 + self.walk_steps + self.units * (latency + 7)
                 + self.level_starts * (ports + 1))
 

@@ -84,7 +84,7 @@ named in each row. Targets are the element's requirements.
 | Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over 479,484 reserved cells in 16 cases at full size, including the skew limit, switchovers and engine calendars | `make test` (top-level cases) |
 | Permutations, full 32 x 32 demand | at most 994 | at most 623 (seeds 1 to 10), 584 to 636 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 15,306 | `make engine-test` |
-| Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % on the reference model, misses listed per row; not yet measured on the RTL engine | `make spacing`, `make model-test` (model), `make engine-spacing` (RTL) |
+| Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % on the reference model (seeds 1 to 200, misses listed per row); the RTL engine follows once it is rebuilt to the specified algorithm | `make spacing` (model, summary also in `make model-test`), `make engine-spacing` (RTL, not yet run) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 122,799 cells, 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
