@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// eo_schedule_engine.sv : demand check, stuffing and permutation decomposition
+// eo_schedule_engine.sv : demand check, stuffing and level decomposition
 // ----------------------------------------------------------------------------
 
 module eo_schedule_engine #(
@@ -16,15 +16,11 @@ module eo_schedule_engine #(
   import eo_pkg::*;
 
   localparam int CAPACITY = SLOTS - SLOTS / CONTROL;
+  localparam int TOP_LEVEL = $clog2(CAPACITY + 1) - 1;
+  localparam int LEVEL_W = $clog2(TOP_LEVEL + 1);
   localparam int ROW_W = $clog2(PORTS);
   localparam int ADDR_W = 2 * ROW_W;
-  localparam int LEVEL_W = $clog2(PORTS + 1);
-  localparam int PERM_BOUND = PORTS * PORTS - PORTS + 1;
-  localparam int PERM_W = $clog2(PERM_BOUND + 1);
-  localparam int KEY_W = 1 + 2 * DEMAND_W + ROW_W;
-  localparam int TREE_STAGE_LEVELS = 2;
-  localparam int TREE_LATENCY = (ROW_W + TREE_STAGE_LEVELS - 1) / TREE_STAGE_LEVELS;
-  localparam int WAIT_W = $clog2(TREE_LATENCY + 1);
+  localparam int PERM_W = 16;
 
   if (PORTS != 1 << ROW_W || PORTS < 2 || PORTS > NUM_PORTS) begin : g_ports_check
     $error("eo_schedule_engine: PORTS must be a power of two from 2 to NUM_PORTS");
@@ -37,30 +33,13 @@ module eo_schedule_engine #(
   typedef logic [ROW_W-1:0] index_t;
   typedef logic [PORTS-1:0] line_t;
 
-  // Working values of one pair
-  typedef struct packed {
-    value_t demand;
-    value_t residual;
-    value_t unreserved;
-  } pair_t;
-
-  typedef struct packed {
-    logic   absent;
-    value_t piece;
-    value_t residual;
-    index_t row;
-  } key_t;
-
   typedef enum logic [3:0] {
     STATE_IDLE,
     STATE_CHECK,
+    STATE_LEVEL,
+    STATE_LEVEL_LAST,
     STATE_PICK,
     STATE_SEARCH,
-    STATE_CANDIDATE,
-    STATE_PARENT,
-    STATE_APPLY,
-    STATE_GATHER,
-    STATE_WEIGHT,
     STATE_COUNT,
     STATE_EMIT,
     STATE_DRAIN,
@@ -70,29 +49,33 @@ module eo_schedule_engine #(
   state_e state_q;
   logic   busy;
   logic   run_start;
+  logic   run_abort;
 
   assign busy      = state_q != STATE_IDLE;
   assign run_start = host.start && !busy;
+  assign run_abort = host.abort && busy;
 
   // ==========================================================================
   // Demand window
   // ==========================================================================
 
-  logic               host_ack_q;
-  logic               host_error_q;
-  logic               host_take;
-  logic               host_in_range;
-  logic               host_access;
-  logic  [ADDR_W-1:0] host_address;
-  logic               check_read;
-  logic  [ADDR_W-1:0] check_address;
-  pair_t              pair_read_data;
+  logic                host_ack_q;
+  logic                host_error_q;
+  logic                host_take;
+  logic                host_in_range;
+  logic                host_access;
+  logic   [ADDR_W-1:0] host_address;
+  logic                check_read;
+  logic   [ADDR_W-1:0] check_address;
+  logic   [ADDR_W-1:0] single_address;
+  value_t              single_read_demand;
 
   assign host_take = host.req && !host_ack_q;
   assign host_in_range = (PORT_W + 1)'(host.index[PORT_W+:PORT_W]) < (PORT_W + 1)'(PORTS) &&
       (PORT_W + 1)'(host.index[0+:PORT_W]) < (PORT_W + 1)'(PORTS);
   assign host_access = host_take && host_in_range && !busy && !host.start;
   assign host_address = {host.index[PORT_W+:ROW_W], host.index[0+:ROW_W]};
+  assign single_address = check_read ? check_address : host_address;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,19 +89,19 @@ module eo_schedule_engine #(
 
   assign host.ack         = host_ack_q;
   assign host.error       = host_error_q;
-  assign host.read_demand = pair_read_data.demand;
+  assign host.read_demand = single_read_demand;
 
   // ==========================================================================
   // Check and stuffing
   // ==========================================================================
 
   logic                stuff_valid;
-  logic [  ADDR_W-1:0] stuff_address;
-  logic [DEMAND_W-1:0] stuff_demand;
-  logic [DEMAND_W-1:0] stuff_value;
+  logic   [ADDR_W-1:0] stuff_address;
+  value_t              stuff_demand;
+  value_t              stuff_value;
   logic                stuffed;
   logic                check_error;
-  logic [    PORT_W:0] check_error_index;
+  logic   [  PORT_W:0] check_error_index;
 
   eo_engine_check #(
       .PORTS   (PORTS),
@@ -127,10 +110,10 @@ module eo_schedule_engine #(
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (run_start),
-      .abort         (host.abort && busy),
+      .abort         (run_abort),
       .demand_read   (check_read),
       .demand_address(check_address),
-      .demand_data   (pair_read_data.demand),
+      .demand_data   (single_read_demand),
       .stuff_valid   (stuff_valid),
       .stuff_address (stuff_address),
       .stuff_demand  (stuff_demand),
@@ -141,272 +124,186 @@ module eo_schedule_engine #(
   );
 
   // ==========================================================================
-  // Matching state
+  // Level
   // ==========================================================================
-  // Pair values, keys and the matching are held per column. Column c is
-  // matched to row match_row_q[c] while match_valid_q[c] is set.
 
-  line_t  [PORTS-1:0] support_q;
-  index_t [PORTS-1:0] match_row_q;
-  line_t              match_valid_q;
-  pair_t  [PORTS-1:0] pair_q;
-  line_t  [PORTS-1:0] matched;
-  line_t              row_matched;
+  logic [LEVEL_W-1:0] level_q;
+  value_t             weight;
+  index_t             level_row_q;
+  logic               level_read;
+
+  assign weight     = value_t'(1) << level_q;
+  assign level_read = state_q == STATE_LEVEL;
+
+  always_ff @(posedge clk) begin
+    if (state_q == STATE_LEVEL) level_row_q <= level_row_q + 1'b1;
+    else level_row_q <= '0;
+  end
+
+  // ==========================================================================
+  // Pairs and bitsets
+  // ==========================================================================
+
+  logic                     level_valid;
+  index_t                   level_row;
+  value_t [PORTS-1:0]       level_residual;
+  value_t [PORTS-1:0]       level_demand;
+  logic                     step_valid;
+  index_t                   step_row;
+  index_t                   step_column;
+  logic                     step_last;
+  logic                     take;
+  value_t [PORTS-1:0]       count;
+  line_t                    leave;
+  line_t                    settle;
+  line_t  [PORTS-1:0]       support;
+  line_t  [PORTS-1:0]       wanted;
+  index_t [PORTS-1:0]       match_row_q;
+
+  assign take = state_q == STATE_EMIT && perm.ready;
+
+  eo_engine_pairs #(
+      .PORTS(PORTS)
+  ) u_pairs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (run_start),
+      .single_read       ((host_access && !host.write) || check_read),
+      .single_write      (host_access && host.write),
+      .single_row        (single_address[ADDR_W-1:ROW_W]),
+      .single_column     (single_address[ROW_W-1:0]),
+      .single_demand     (host.write_demand),
+      .single_read_demand(single_read_demand),
+      .stuff_valid       (stuff_valid),
+      .stuff_row         (stuff_address[ADDR_W-1:ROW_W]),
+      .stuff_column      (stuff_address[ROW_W-1:0]),
+      .stuff_demand      (stuff_demand),
+      .stuff_value       (stuff_value),
+      .level_read        (level_read),
+      .level_row         (level_row_q),
+      .level_valid       (level_valid),
+      .level_row_out     (level_row),
+      .level_residual    (level_residual),
+      .level_demand      (level_demand),
+      .step_valid        (step_valid),
+      .step_row          (step_row),
+      .step_column       (step_column),
+      .count_enable      (state_q == STATE_COUNT),
+      .take              (take),
+      .weight            (weight),
+      .count             (count),
+      .leave             (leave),
+      .settle            (settle)
+  );
+
+  eo_engine_bitsets #(
+      .PORTS(PORTS)
+  ) u_bitsets (
+      .clk           (clk),
+      .clear         (run_start),
+      .weight        (weight),
+      .level_valid   (level_valid),
+      .level_row     (level_row),
+      .level_residual(level_residual),
+      .level_demand  (level_demand),
+      .take          (take),
+      .match_row     (match_row_q),
+      .settle        (settle),
+      .leave         (leave),
+      .support       (support),
+      .wanted        (wanted)
+  );
+
+  // ==========================================================================
+  // Matching
+  // ==========================================================================
+
+  index_t [PORTS-1:0] match_column_q;
+  line_t              row_matched_q;
+  line_t              column_matched_q;
   index_t             free_row;
 
   always_comb begin
     free_row = '0;
     for (int row = PORTS - 1; row >= 0; row--) begin
-      for (int column = 0; column < PORTS; column++) begin
-        matched[row][column] = match_valid_q[column] && match_row_q[column] == index_t'(row);
-      end
-      row_matched[row] = matched[row] != '0;
-      if (!row_matched[row]) free_row = index_t'(row);
+      if (!row_matched_q[row]) free_row = index_t'(row);
     end
   end
 
-  // ==========================================================================
-  // Breadth-first search
-  // ==========================================================================
-  // One level per cycle. level_columns_q[k - 1] keeps the new columns of
-  // level k for the walk-back.
-
-  index_t               free_row_q;
-  line_t                frontier_q;
-  line_t                visited_q;
-  logic   [LEVEL_W-1:0] level_q;
-  line_t  [  PORTS-1:0] level_columns_q;
-  line_t                reached;
-  line_t                new_columns;
-  line_t                free_new;
-  line_t                next_frontier;
-  index_t               end_column;
-
-  always_comb begin
-    reached = '0;
-    for (int row = 0; row < PORTS; row++) begin
-      if (frontier_q[row]) reached = reached | support_q[row];
-    end
-    new_columns = reached & ~visited_q;
-    free_new = new_columns & ~match_valid_q;
-
-    end_column = '0;
-    for (int column = PORTS - 1; column >= 0; column--) begin
-      if (free_new[column]) end_column = index_t'(column);
-    end
-
-    for (int row = 0; row < PORTS; row++) begin
-      next_frontier[row] = (matched[row] & new_columns) != '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == STATE_PICK) begin
-      free_row_q <= free_row;
-      frontier_q <= line_t'(1) << free_row;
-      visited_q <= '0;
-      level_q <= LEVEL_W'(1);
-    end else if (state_q == STATE_SEARCH) begin
-      frontier_q <= next_frontier;
-      visited_q <= visited_q | new_columns;
-      level_q <= level_q + 1'b1;
-      level_columns_q[index_t'(level_q-1'b1)] <= new_columns;
-    end
-  end
-
-  // ==========================================================================
-  // Walk-back
-  // ==========================================================================
-  // The candidates for column c at level m are the columns of level m - 1
-  // whose matched row reaches c. Every change made by the walk-back touches
-  // only columns of higher levels than the ones still to be examined, so each
-  // step is applied as soon as its parent is known.
-
-  index_t               walk_column_q;
-  logic   [LEVEL_W-1:0] walk_level_q;
-  line_t                walk_set_q;
-  line_t                candidate;
-  line_t                support_column;
-  index_t               apply_row_q;
-  index_t               apply_column_q;
-  logic                 apply_last_q;
-  logic   [ WAIT_W-1:0] wait_q;
-
-  always_comb begin
-    for (int row = 0; row < PORTS; row++) begin
-      support_column[row] = support_q[row][walk_column_q];
-    end
-    for (int column = 0; column < PORTS; column++) begin
-      candidate[column] = walk_set_q[column] && support_column[match_row_q[column]];
-    end
-  end
-
-  // ==========================================================================
-  // Keys and minimum tree
-  // ==========================================================================
-  // Keys are taken from the pair registers, which hold a newly read pair two
-  // cycles after its apply step. The pick cycle ahead of the gather and the
-  // search cycles ahead of a candidate cycle cover that.
-
-  value_t [PORTS-1:0] placed;
-  key_t   [PORTS-1:0] key;
-  key_t   [PORTS-1:0] tree_keys_q;
-  // Only the residual field of the minimum is needed, as the weight
-  /* verilator lint_off UNUSEDSIGNAL */
-  key_t               tree_key;
-  /* verilator lint_on UNUSEDSIGNAL */
-  index_t             tree_index;
-
-  always_comb begin
-    for (int column = 0; column < PORTS; column++) begin
-      placed[column] = pair_q[column].demand - pair_q[column].unreserved;
-      key[column].absent = !candidate[column];
-      key[column].piece = placed[column] < pair_q[column].unreserved ? placed[column] :
-          pair_q[column].unreserved;
-      key[column].residual = pair_q[column].residual;
-      key[column].row = match_row_q[column];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int column = 0; column < PORTS; column++) begin
-      if (state_q == STATE_CANDIDATE) begin
-        tree_keys_q[column] <= key[column];
-      end else if (state_q == STATE_GATHER) begin
-        tree_keys_q[column] <= '{
-            absent: 1'b0,
-            piece: '0,
-            residual: pair_q[column].residual,
-            row: match_row_q[column]
-        };
-      end
-    end
-  end
-
-  eo_engine_min_tree #(
-      .COUNT       (PORTS),
-      .KEY_W       (KEY_W),
-      .STAGE_LEVELS(TREE_STAGE_LEVELS)
-  ) u_tree (
-      .clk      (clk),
-      .keys     (tree_keys_q),
-      .min_key  (tree_key),
-      .min_index(tree_index)
-  );
-
-  // ==========================================================================
-  // Pair RAM
-  // ==========================================================================
-  // One word per pair holds R, D' and R'. Only R is meaningful between runs,
-  // and it is never reset, because software writes every entry before a
-  // start. A pair that changes row in the walk-back is written back from its
-  // column register in the same cycle as the new pair of that column is read.
-
-  logic                apply;
-  logic                write_back;
-  logic                load_q;
-  index_t              load_column_q;
-  logic                pair_read;
-  logic   [ADDR_W-1:0] pair_read_address;
-  logic                pair_write;
-  logic   [ADDR_W-1:0] pair_write_address;
-  pair_t               pair_write_data;
-
-  assign apply      = state_q == STATE_APPLY;
-  assign write_back = apply && match_valid_q[apply_column_q];
-  assign pair_read  = (host_access && !host.write) || check_read || apply;
-  assign pair_write = (host_access && host.write) || stuff_valid || write_back;
-
-  always_comb begin
-    if (apply) pair_read_address = {apply_row_q, apply_column_q};
-    else if (check_read) pair_read_address = check_address;
-    else pair_read_address = host_address;
-
-    if (stuff_valid) begin
-      pair_write_address = stuff_address;
-      pair_write_data    = '{demand: stuff_demand, residual: stuff_value, unreserved: stuff_demand};
-    end else if (apply) begin
-      pair_write_address = {match_row_q[apply_column_q], apply_column_q};
-      pair_write_data    = pair_q[apply_column_q];
-    end else begin
-      pair_write_address = host_address;
-      pair_write_data    = '{demand: host.write_demand, residual: '0, unreserved: '0};
-    end
-  end
-
-  eo_ram_1r1w #(
-      .DEPTH(PORTS * PORTS),
-      .WIDTH($bits(pair_t))
-  ) u_pair_ram (
-      .clk          (clk),
-      .write_enable (pair_write),
-      .write_address(pair_write_address),
-      .write_data   (pair_write_data),
-      .read_enable  (pair_read),
-      .read_address (pair_read_address),
-      .read_data    (pair_read_data)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) load_q <= 1'b0;
-    else load_q <= apply;
-    load_column_q <= apply_column_q;
-  end
-
-  // ==========================================================================
-  // Weight and update
-  // ==========================================================================
-
-  value_t              weight_q;
-  value_t [ PORTS-1:0] count_q;
-  value_t              total_q;
-  logic   [PERM_W-1:0] perm_count_q;
-  logic                emit_take;
-  logic                last_perm;
-
-  assign emit_take = state_q == STATE_EMIT && perm.ready;
-  assign last_perm = total_q + weight_q == value_t'(CAPACITY);
-
-  always_ff @(posedge clk) begin
-    if (state_q == STATE_WEIGHT && wait_q == '0) weight_q <= tree_key.residual;
-    if (state_q == STATE_COUNT) begin
-      for (int column = 0; column < PORTS; column++) begin
-        count_q[column] <= weight_q < pair_q[column].unreserved ? weight_q :
-            pair_q[column].unreserved;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stuff_valid)
-      support_q[stuff_address[ADDR_W-1:ROW_W]][stuff_address[ROW_W-1:0]] <= stuff_value != '0;
-
-    if (load_q) pair_q[load_column_q] <= pair_read_data;
-
-    if (emit_take) begin
-      for (int column = 0; column < PORTS; column++) begin
-        pair_q[column].residual   <= pair_q[column].residual - weight_q;
-        pair_q[column].unreserved <= pair_q[column].unreserved - count_q[column];
-        if (pair_q[column].residual == weight_q) support_q[match_row_q[column]][column] <= 1'b0;
-      end
-    end
-  end
-
-  // Matching
   always_ff @(posedge clk) begin
     if (!rst_n || run_start) begin
-      match_valid_q <= '0;
-    end else if (apply) begin
-      match_valid_q[apply_column_q] <= 1'b1;
-    end else if (emit_take) begin
-      for (int column = 0; column < PORTS; column++) begin
-        if (pair_q[column].residual == weight_q) match_valid_q[column] <= 1'b0;
+      row_matched_q    <= '0;
+      column_matched_q <= '0;
+    end else if (step_valid) begin
+      row_matched_q[step_row]       <= 1'b1;
+      column_matched_q[step_column] <= 1'b1;
+    end else if (take) begin
+      for (int row = 0; row < PORTS; row++) begin
+        if (leave[match_column_q[row]]) row_matched_q[row] <= 1'b0;
       end
+      column_matched_q <= column_matched_q & ~leave;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (apply) match_row_q[apply_column_q] <= apply_row_q;
+    if (step_valid) begin
+      match_column_q[step_row] <= step_column;
+      match_row_q[step_column] <= step_row;
+    end
+  end
+
+  // ==========================================================================
+  // Search
+  // ==========================================================================
+
+  index_t                  free_row_q;
+  logic                    search_start;
+  logic                    search_fail;
+
+  assign search_start = state_q == STATE_PICK && row_matched_q != '1;
+
+  always_ff @(posedge clk) begin
+    if (search_start) free_row_q <= free_row;
+  end
+
+  eo_engine_search #(
+      .PORTS(PORTS)
+  ) u_search (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (run_abort),
+      .start         (search_start),
+      .free_row      (free_row),
+      .support       (support),
+      .wanted        (wanted),
+      .match_column  (match_column_q),
+      .row_matched   (row_matched_q),
+      .column_matched(column_matched_q),
+      .failed        (search_fail),
+      .step_valid    (step_valid),
+      .step_row      (step_row),
+      .step_column   (step_column),
+      .step_last     (step_last)
+  );
+
+  // ==========================================================================
+  // Permutation stream
+  // ==========================================================================
+
+  value_t              total_q;
+  logic   [PERM_W-1:0] perm_count_q;
+  logic                last_perm;
+
+  assign last_perm = total_q + weight == value_t'(CAPACITY);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      total_q      <= '0;
+      perm_count_q <= '0;
+    end else if (take) begin
+      total_q      <= total_q + weight;
+      perm_count_q <= perm_count_q + 1'b1;
+    end
   end
 
   always_comb begin
@@ -416,8 +313,8 @@ module eo_schedule_engine #(
   end
 
   assign perm.valid  = state_q == STATE_EMIT;
-  assign perm.weight = weight_q;
-  assign perm.count  = count_q;
+  assign perm.weight = weight;
+  assign perm.count  = count;
   assign perm.flush  = run_start || state_q == STATE_STOP;
 
   // ==========================================================================
@@ -425,21 +322,15 @@ module eo_schedule_engine #(
   // ==========================================================================
 
   logic stop_internal_q;
-  logic search_fail;
-  logic search_found;
-  logic parent_found;
-
-  assign search_fail  = state_q == STATE_SEARCH && new_columns == '0;
-  assign search_found = state_q == STATE_SEARCH && new_columns != '0 && free_new != '0;
-  assign parent_found = state_q == STATE_PARENT && wait_q == '0;
 
   // Abort stops every state but the stop itself, so an internal error that is
   // already draining the spreader is still reported.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q         <= STATE_IDLE;
+      level_q         <= '0;
       stop_internal_q <= 1'b0;
-    end else if (host.abort && busy && state_q != STATE_STOP) begin
+    end else if (run_abort && state_q != STATE_STOP) begin
       state_q <= STATE_STOP;
     end else begin
       unique case (state_q)
@@ -449,38 +340,33 @@ module eo_schedule_engine #(
         end
 
         STATE_CHECK: begin
+          level_q <= LEVEL_W'(TOP_LEVEL);
           if (check_error) state_q <= STATE_IDLE;
-          else if (stuffed) state_q <= STATE_PICK;
+          else if (stuffed) state_q <= STATE_LEVEL;
         end
 
+        STATE_LEVEL: begin
+          if (level_row_q == index_t'(PORTS - 1)) state_q <= STATE_LEVEL_LAST;
+        end
+
+        STATE_LEVEL_LAST: state_q <= STATE_PICK;
+
         STATE_PICK: begin
-          state_q <= row_matched == '1 ? STATE_GATHER : STATE_SEARCH;
+          state_q <= search_start ? STATE_SEARCH : STATE_COUNT;
         end
 
         STATE_SEARCH: begin
           if (search_fail) begin
-            stop_internal_q <= 1'b1;
-            state_q         <= STATE_STOP;
-          end else if (search_found) begin
-            state_q <= level_q == LEVEL_W'(1) ? STATE_APPLY : STATE_CANDIDATE;
+            if (level_q == '0) begin
+              stop_internal_q <= 1'b1;
+              state_q         <= STATE_STOP;
+            end else begin
+              level_q <= level_q - 1'b1;
+              state_q <= STATE_LEVEL;
+            end
+          end else if (step_valid && step_last) begin
+            state_q <= STATE_PICK;
           end
-        end
-
-        STATE_CANDIDATE: state_q <= STATE_PARENT;
-
-        STATE_PARENT: begin
-          if (parent_found) state_q <= STATE_APPLY;
-        end
-
-        STATE_APPLY: begin
-          if (apply_last_q) state_q <= STATE_PICK;
-          else if (walk_level_q != LEVEL_W'(1)) state_q <= STATE_CANDIDATE;
-        end
-
-        STATE_GATHER: state_q <= STATE_WEIGHT;
-
-        STATE_WEIGHT: begin
-          if (wait_q == '0) state_q <= STATE_COUNT;
         end
 
         STATE_COUNT: state_q <= STATE_EMIT;
@@ -502,42 +388,6 @@ module eo_schedule_engine #(
     end
   end
 
-  // Walk-back steps
-  always_ff @(posedge clk) begin
-    if (search_found) begin
-      walk_column_q  <= end_column;
-      walk_level_q   <= level_q;
-      walk_set_q     <= level_columns_q[index_t'(level_q-LEVEL_W'(2))];
-      apply_row_q    <= free_row_q;
-      apply_column_q <= end_column;
-      apply_last_q   <= level_q == LEVEL_W'(1);
-    end else if (parent_found) begin
-      apply_row_q    <= match_row_q[tree_index];
-      apply_column_q <= walk_column_q;
-      apply_last_q   <= 1'b0;
-      walk_column_q  <= tree_index;
-      walk_level_q   <= walk_level_q - 1'b1;
-      walk_set_q     <= level_columns_q[index_t'(walk_level_q-LEVEL_W'(3))];
-    end else if (apply && !apply_last_q && walk_level_q == LEVEL_W'(1)) begin
-      apply_row_q    <= free_row_q;
-      apply_column_q <= walk_column_q;
-      apply_last_q   <= 1'b1;
-    end
-
-    if (state_q == STATE_CANDIDATE || state_q == STATE_GATHER) wait_q <= WAIT_W'(TREE_LATENCY);
-    else if (wait_q != '0) wait_q <= wait_q - 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || run_start) begin
-      total_q      <= '0;
-      perm_count_q <= '0;
-    end else if (emit_take) begin
-      total_q      <= total_q + weight_q;
-      perm_count_q <= perm_count_q + 1'b1;
-    end
-  end
-
   // ==========================================================================
   // Status
   // ==========================================================================
@@ -555,10 +405,12 @@ module eo_schedule_engine #(
   logic            run_done;
   logic            demand_fail;
   logic            internal_fail;
+  logic            level_fail;
 
   assign run_done = state_q == STATE_DRAIN && perm.finished && !host.abort;
   assign demand_fail = state_q == STATE_CHECK && check_error && !host.abort;
   assign internal_fail = state_q == STATE_STOP && perm.idle && stop_internal_q;
+  assign level_fail = state_q == STATE_SEARCH && search_fail && level_q == '0 && !host.abort;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -596,7 +448,7 @@ module eo_schedule_engine #(
         demand_error_q <= 1'b1;
         error_index_q  <= check_error_index;
       end
-      if (search_fail) error_index_q <= (PORT_W + 1)'(free_row_q);
+      if (level_fail) error_index_q <= (PORT_W + 1)'(free_row_q);
       if (internal_fail) internal_error_q <= 1'b1;
     end
   end

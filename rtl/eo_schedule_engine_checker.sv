@@ -33,13 +33,42 @@ module eo_schedule_engine_checker #(
     input logic                                   picking,
     input logic [           PORTS-1:0][PORTS-1:0] support,
     input logic [           PORTS-1:0][ROW_W-1:0] match_row,
-    input logic [           PORTS-1:0]            match_valid,
+    input logic [           PORTS-1:0][ROW_W-1:0] match_column,
+    input logic [           PORTS-1:0]            row_matched,
+    input logic [           PORTS-1:0]            column_matched,
+    input logic                                   step_valid,
+    input logic [           ROW_W-1:0]            step_row,
+    input logic [           ROW_W-1:0]            step_column,
     input logic [eo_pkg::DEMAND_W-1:0]            total,
     input logic [                31:0]            perm_total
 );
   import eo_pkg::*;
 
-  localparam int PERM_BOUND = PORTS * PORTS - PORTS + 1;
+  // Levels end only when their support has no perfect matching, which by
+  // Hall's condition leaves at most H (2^b - 1) per line after level b
+  function automatic int perm_bound();
+    int hall;
+    int top;
+    int left_above;
+    int left;
+    int scaled;
+    hall = 0;
+    for (int k = 1; k <= PORTS; k++) begin
+      if (k * (PORTS + 1 - k) > hall) hall = k * (PORTS + 1 - k);
+    end
+    top = $clog2(CAPACITY + 1) - 1;
+    scaled = 0;
+    left_above = CAPACITY;
+    for (int level = top; level >= 0; level--) begin
+      left = hall * ((1 << level) - 1);
+      if (left > CAPACITY) left = CAPACITY;
+      scaled += (left_above - left) << (top - level);
+      left_above = left;
+    end
+    return scaled >> top;
+  endfunction
+
+  localparam int PERM_BOUND = perm_bound();
 
   // ==========================================================================
   // Matching shape
@@ -47,43 +76,54 @@ module eo_schedule_engine_checker #(
 
   logic perm_is_permutation;
   logic perm_in_support;
-  logic matching_injective;
+  logic matching_consistent;
   logic matching_in_support;
   logic counts_in_weight;
+  logic weight_power_of_two;
 
   always_comb begin
     perm_is_permutation = 1'b1;
     perm_in_support     = 1'b1;
-    matching_injective  = 1'b1;
+    matching_consistent = 1'b1;
     matching_in_support = 1'b1;
     counts_in_weight    = 1'b1;
     for (int row = 0; row < PORTS; row++) begin
       logic [PORTS-1:0] selected;
-      logic [PORTS-1:0] held;
       for (int column = 0; column < PORTS; column++) begin
         selected[column] = perm_select[column] == PORT_W'(row);
-        held[column]     = match_valid[column] && match_row[column] == ROW_W'(row);
       end
       // Written out because the formal front end takes no $onehot
       if (selected == '0 || (selected & (selected - 1'b1)) != '0) perm_is_permutation = 1'b0;
-      if ((held & (held - 1'b1)) != '0) matching_injective = 1'b0;
+      if (row_matched[row] && (!column_matched[match_column[row]] ||
+                               match_row[match_column[row]] != ROW_W'(row))) begin
+        matching_consistent = 1'b0;
+      end
     end
     for (int column = 0; column < PORTS; column++) begin
       if ((PORT_W + 1)'(perm_select[column]) >= (PORT_W + 1)'(PORTS) ||
           !support[ROW_W'(perm_select[column])][column]) begin
         perm_in_support = 1'b0;
       end
-      if (match_valid[column] && !support[match_row[column]][column]) matching_in_support = 1'b0;
+      if (column_matched[column] && (!row_matched[match_row[column]] ||
+                                     match_column[match_row[column]] != ROW_W'(column))) begin
+        matching_consistent = 1'b0;
+      end
+      if (column_matched[column] && !support[match_row[column]][column]) begin
+        matching_in_support = 1'b0;
+      end
       if (perm_count[column] > perm_weight) counts_in_weight = 1'b0;
     end
+    weight_power_of_two = perm_weight != '0 && (perm_weight & (perm_weight - 1'b1)) == '0;
   end
 
-  // Permutations since the last start
-  logic emitted_q;
+  // Weight of the last permutation taken since the start
+  logic                        emitted_q;
+  logic [eo_pkg::DEMAND_W-1:0] last_weight_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) emitted_q <= 1'b0;
     else if (perm_valid && perm_ready) emitted_q <= 1'b1;
+    if (perm_valid && perm_ready) last_weight_q <= perm_weight;
   end
 
 `ifndef FORMAL
@@ -126,9 +166,16 @@ module eo_schedule_engine_checker #(
   a_perm_in_support :
   assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> perm_in_support);
 
+  a_weight_power_of_two :
+  assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> weight_power_of_two);
+
+  a_weight_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perm_valid && emitted_q |-> perm_weight <= last_weight_q);
+
   a_weight_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      perm_valid |-> perm_weight != '0 && perm_weight <= DEMAND_W'(CAPACITY) - total);
+      perm_valid |-> perm_weight <= DEMAND_W'(CAPACITY) - total);
 
   a_counts_in_weight :
   assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> counts_in_weight);
@@ -147,9 +194,12 @@ module eo_schedule_engine_checker #(
   a_perm_bound :
   assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> perm_total < 32'(PERM_BOUND));
 
-  a_matching_between_augments :
+  a_step_in_support :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> support[step_row][step_column]);
+
+  a_matching_between_searches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      picking |-> matching_injective && matching_in_support);
+      picking |-> matching_consistent && matching_in_support);
 
 `else
 
@@ -160,8 +210,11 @@ module eo_schedule_engine_checker #(
   always @(posedge clk) begin
     if (rst_n && perm_valid) begin
       assert (perm_is_permutation && perm_in_support);
+      assert (weight_power_of_two && counts_in_weight);
+      assert (!emitted_q || perm_weight <= last_weight_q);
       assert (perm_total < 32'(PERM_BOUND));
     end
+    if (rst_n && picking) assert (matching_consistent && matching_in_support);
     if (rst_n) assert (perm_total <= 32'(PERM_BOUND));
   end
 
@@ -192,9 +245,14 @@ bind eo_schedule_engine eo_schedule_engine_checker #(
     .perm_select         (perm.select),
     .perm_count          (perm.count),
     .picking             (state_q == STATE_PICK),
-    .support             (support_q),
+    .support             (support),
     .match_row           (match_row_q),
-    .match_valid         (match_valid_q),
+    .match_column        (match_column_q),
+    .row_matched         (row_matched_q),
+    .column_matched      (column_matched_q),
+    .step_valid          (step_valid),
+    .step_row            (step_row),
+    .step_column         (step_column),
     .total               (total_q),
     .perm_total          (32'(perm_count_q))
 );

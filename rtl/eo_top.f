@@ -25,6 +25,9 @@ rtl/eo_tx_port.sv
 rtl/eo_tx_bank.sv
 rtl/eo_engine_check.sv
 rtl/eo_engine_min_tree.sv
+rtl/eo_engine_search.sv
+rtl/eo_engine_pairs.sv
+rtl/eo_engine_bitsets.sv
 rtl/eo_schedule_engine.sv
 rtl/eo_perm_fifo.sv
 rtl/eo_slot_spreader.sv
