@@ -47,7 +47,7 @@ module eo_slot_spreader #(
   logic              load;
 
   assign load          = !calendar.valid || calendar.ready;
-  assign advance       = load && perm.valid;
+  assign advance       = load && perm.valid && !perm.flush;
   assign perm_last_row = offset_q == SLOT_W'(perm.weight) - 1'b1;
 
   always_ff @(posedge clk) begin
@@ -71,8 +71,10 @@ module eo_slot_spreader #(
   logic       [SLOT_W-1:0] row_q;
   cal_entry_t [ PORTS-1:0] entry_q;
 
+  // A flush drops only a row the store has taken, because the write
+  // handshake must not withdraw a row that is waiting for ready.
   always_ff @(posedge clk) begin
-    if (!rst_n || perm.flush) begin
+    if (!rst_n || (perm.flush && load)) begin
       valid_q <= 1'b0;
       final_q <= 1'b0;
     end else if (load) begin

@@ -71,7 +71,7 @@ module eo_slot_spreader_checker #(
 
   a_write_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      calendar_valid && !calendar_ready && !flush |=>
+      calendar_valid && !calendar_ready |=>
       calendar_valid && $stable(
       calendar_row
   ) && $stable(
