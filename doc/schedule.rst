@@ -232,41 +232,57 @@ the reference model and the formal proofs.
 -----------------
 
 Every step above is a bounded operation on bitsets and registers, and no step
-searches a RAM. The mapping assumed for the cycle bound is given in the
-following table, where L is the latency of an N-input compare tree
-(ceil(log2(N) / 2), so 3 at production size and 1 at proof size).
+searches a RAM. The pairs are held in N column RAM banks of N entries, each
+entry holding R, D' and R' of one pair, so a level start reads a whole row in
+one cycle. The pair of every column is copied into a column register when the
+walk-back gives the column a row, and all permutation arithmetic works on
+these registers. A register is written back to its bank only when its column
+takes another row, and a level start takes D' from the register in place of
+the stale RAM entry.
+
+The cycle cost of every step in the RTL is given in the following table, where
+L is the latency of an N-input compare tree (ceil(log2(N) / 2), so 3 at
+production size and 1 at proof size).
 
 ============== ================================================== ============
 Step           Operation                                          Cycles
 ============== ================================================== ============
-Level start    S and W formed one row a cycle from D', t and       N + 1
+Level start    S and W formed one row a cycle from D', R and       N + 1
                Settled (a compare of every entry of the row
-               against 2^b and b)
-Search start   Frontier set to u, V cleared, base(u) = 0           2
-Search layer   Reached columns and N(k), then the N column trees, L + 2
-               then cost, parent, F(k) and the bases of F(k)
+               against 2^b)
+Search start   Lowest free row u picked, frontier set to u, V     1
+               cleared, base(u) = 0
+Search layer   Reached columns, N(k) and the tree leaves, then    L + 1
+               the N column trees, then cost, parent, F(k) and
+               the bases of F(k)
+Failed layer   Reached columns with N(k) empty                    1
 Search end     End-column tree over the free columns of N(k)      L
-Walk step      Read p(c) and m(p), update two matching entries    1
-Permutation    Weight, N reserved counts, N subtractions, S, W,   L + 7
-               Settled and matching updates of the N pairs
+Walk step      Read p(c) and m(p), update two matching entries,   1
+               write back and read one column bank
+Permutation    Check that every row is matched, N reserved        3
+               counts, then N subtractions, S, W, Settled and
+               matching updates of the N pairs
 Spread row     One shadow row write                               1
 ============== ================================================== ============
 
 The smallest-key choice of section 4.3 is made by one compare tree per
 column. Each row r holds its base as a biased value base(r) + N, which lies
-between 0 and 2N and fits in 7 bits at production size. Leaf r of the tree of
-column c is valid when r is in F(k-1), S[r][c] is set and c is in N(k), and
-it carries the 12-bit number {base(r) + N - W[r][c], r}. Every tree node
-passes on the smaller of its valid inputs, compared as unsigned numbers, so
-the key decides first and the lower row wins a tie. The tree has log2(N)
-levels, two of them per pipeline stage, which gives the L stages of a layer.
-Its output is written as cost(c) + N and p(c). The end-column tree has the
-same form over the columns, with leaf c valid when c is in N(k) and free and
-carrying {cost(c) + N, c}, so the smaller cost and then the lower column win.
-It runs once, in the layer that ends the search, because the next frontier
-depends only on whether N(k) holds a free column. The new bases are
-base(r) = cost(m(r)) + W[r][m(r)], an N-to-1 select of the cost registers by
-m(r) for every row of F(k).
+between 0 and 2N and fits in 7 bits at production size, together with the
+same value less one. Leaf r of the tree of column c is valid when r is in
+F(k-1) and S[r][c] is set, and it carries the key base(r) + N - W[r][c],
+taken from one of the two values by W[r][c]. A valid leaf compares below
+every invalid one, the smaller key wins, and the lower row wins a tie. The
+tree has log2(N) levels and a register after every second level and after
+the last. The leaves are formed in the cycle that forms the reached columns,
+ahead of the first two levels, which gives the L + 1 cycles of a layer. Its
+output is written as p(c) for every column of N(k), and the cost is used
+directly from the tree output. The end-column tree has the same form over
+the columns, with leaf c valid when c is in N(k) and free and carrying
+cost(c) + N, so the smaller cost and then the lower column win. It takes its
+leaves from the column tree outputs in the layer that ends the search,
+because the next frontier depends only on whether N(k) holds a free column.
+The new bases are base(r) = cost(m(r)) + W[r][m(r)], an N-to-1 select of the
+column tree outputs by m(r) for every row of F(k).
 
 Within a level only the N matched pairs change D', R', S and W, so those bits
 are updated in the permutation step and the full N x N form is needed only at
@@ -274,12 +290,18 @@ a level start. The cost, base and key values lie between -N and N.
 
 A pair leaves the matching at most once per level, because it cannot rejoin S
 at that level once D' is below 2^b. A run therefore makes at most
-N + N^2 (T + 1) searches that succeed and T that fail. With at most N layers
-and N walk steps per search, the decomposition takes at most 10,281 x 197
-cycles plus 592 permutations, 10 level starts, the check and stuffing passes
-(2 N^2 + 8) and the C shadow rows, which is 2,034,671 cycles at production
-size and 1,503 at proof size. The reference model counts the steps of every
-run and reports its estimate with these costs (section 8.3).
+N + N^2 (T + 1) searches that succeed and T that fail. A search costs at most
+1 + N (L + 1) + L + N cycles, 164 at production size and 14 at proof size,
+and a failed search costs less. The decomposition therefore takes at most
+10,281 x 164 cycles plus 592 permutations, 10 level starts, the check and
+stuffing passes (2 N^2 + 8) and the C shadow rows, which is 1,691,254 cycles
+at production size and 1,098 at proof size. The spreader drains the
+permutation FIFO while the engine searches, and the engine waits on the FIFO
+only while the spreader writes rows, so the shadow rows add at most C to the
+bound. The reference model counts the steps of every run and reports an
+estimate (section 8.3) with the earlier costs of L + 2 cycles a layer, L + 2
+a search start and end together, and L + 7 a permutation, which is never
+below the cycles the RTL spends in these steps.
 
 5 Spread Table
 ==============

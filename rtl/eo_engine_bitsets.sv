@@ -13,13 +13,13 @@ module eo_engine_bitsets #(
     input logic [eo_pkg::DEMAND_W-1:0] weight,
 
     // Level start, one row a cycle
-    input logic                                              level_valid,
-    input logic [           ROW_W-1:0]                       level_row,
-    input logic [           PORTS-1:0][eo_pkg::DEMAND_W-1:0] level_residual,
-    input logic [           PORTS-1:0][eo_pkg::DEMAND_W-1:0] level_demand,
+    input logic                                   level_valid,
+    input logic [ROW_W-1:0]                       level_row,
+    input logic [PORTS-1:0][eo_pkg::DEMAND_W-1:0] level_residual,
+    input logic [PORTS-1:0][eo_pkg::DEMAND_W-1:0] level_demand,
 
     // Permutation step
-    input logic                       take,
+    input logic                        take,
     input logic [PORTS-1:0][ROW_W-1:0] match_row,
     input logic [PORTS-1:0]            settle,
     input logic [PORTS-1:0]            leave,

@@ -26,12 +26,12 @@ module eo_engine_pairs #(
     input logic [eo_pkg::DEMAND_W-1:0] stuff_value,
 
     // Whole row for a level start, one cycle later
-    input  logic                                              level_read,
-    input  logic [           ROW_W-1:0]                       level_row,
-    output logic                                              level_valid,
-    output logic [           ROW_W-1:0]                       level_row_out,
-    output logic [           PORTS-1:0][eo_pkg::DEMAND_W-1:0] level_residual,
-    output logic [           PORTS-1:0][eo_pkg::DEMAND_W-1:0] level_demand,
+    input  logic                                   level_read,
+    input  logic [ROW_W-1:0]                       level_row,
+    output logic                                   level_valid,
+    output logic [ROW_W-1:0]                       level_row_out,
+    output logic [PORTS-1:0][eo_pkg::DEMAND_W-1:0] level_residual,
+    output logic [PORTS-1:0][eo_pkg::DEMAND_W-1:0] level_demand,
 
     // Walk-back steps
     input logic             step_valid,
@@ -196,9 +196,8 @@ module eo_engine_pairs #(
   always_ff @(posedge clk) begin
     if (count_enable) begin
       for (int column = 0; column < PORTS; column++) begin
-        count_q[column] <= weight < pair_q[column].unreserved ? weight :
-            pair_q[column].unreserved;
-        leave_q[column] <= WIDE_W'(pair_q[column].residual) < {weight, 1'b0};
+        count_q[column]  <= weight < pair_q[column].unreserved ? weight : pair_q[column].unreserved;
+        leave_q[column]  <= WIDE_W'(pair_q[column].residual) < {weight, 1'b0};
         settle_q[column] <= WIDE_W'(pair_q[column].demand) < {weight, 1'b0};
       end
     end

@@ -25,11 +25,11 @@ module eo_engine_search #(
     input logic [PORTS-1:0]            column_matched,
 
     // Result
-    output logic              failed,
-    output logic              step_valid,
-    output logic [ROW_W-1:0]  step_row,
-    output logic [ROW_W-1:0]  step_column,
-    output logic              step_last
+    output logic             failed,
+    output logic             step_valid,
+    output logic [ROW_W-1:0] step_row,
+    output logic [ROW_W-1:0] step_column,
+    output logic             step_last
 );
   import eo_pkg::*;
 
@@ -54,7 +54,7 @@ module eo_engine_search #(
     STATE_WALK
   } state_e;
 
-  state_e state_q;
+  state_e             state_q;
 
   // ==========================================================================
   // Layer issue
@@ -122,13 +122,13 @@ module eo_engine_search #(
   // Layer result
   // ==========================================================================
 
-  logic   [  WAIT_W-1:0] wait_q;
-  logic                  tree_ready;
-  line_t                 free_new;
-  line_t                 next_frontier;
-  cost_t  [   PORTS-1:0] next_base;
-  cost_t  [   PORTS-1:0] next_base_less;
-  index_t [   PORTS-1:0] parent_q;
+  logic   [WAIT_W-1:0] wait_q;
+  logic                tree_ready;
+  line_t               free_new;
+  line_t               next_frontier;
+  cost_t  [ PORTS-1:0] next_base;
+  cost_t  [ PORTS-1:0] next_base_less;
+  index_t [ PORTS-1:0] parent_q;
 
   assign tree_ready = state_q == STATE_TREE && wait_q == '0;
   assign free_new   = new_q & ~column_matched;
@@ -147,9 +147,9 @@ module eo_engine_search #(
 
   always_ff @(posedge clk) begin
     if (start) begin
-      free_row_q         <= free_row;
-      frontier_q         <= line_t'(1) << free_row;
-      visited_q          <= '0;
+      free_row_q            <= free_row;
+      frontier_q            <= line_t'(1) << free_row;
+      visited_q             <= '0;
       base_q[free_row]      <= BASE_START;
       base_less_q[free_row] <= BASE_START - 1'b1;
     end else if (state_q == STATE_LAYER) begin

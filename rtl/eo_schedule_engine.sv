@@ -127,10 +127,10 @@ module eo_schedule_engine #(
   // Level
   // ==========================================================================
 
-  logic [LEVEL_W-1:0] level_q;
-  value_t             weight;
-  index_t             level_row_q;
-  logic               level_read;
+  logic   [LEVEL_W-1:0] level_q;
+  value_t               weight;
+  index_t               level_row_q;
+  logic                 level_read;
 
   assign weight     = value_t'(1) << level_q;
   assign level_read = state_q == STATE_LEVEL;
@@ -144,21 +144,21 @@ module eo_schedule_engine #(
   // Pairs and bitsets
   // ==========================================================================
 
-  logic                     level_valid;
-  index_t                   level_row;
-  value_t [PORTS-1:0]       level_residual;
-  value_t [PORTS-1:0]       level_demand;
-  logic                     step_valid;
-  index_t                   step_row;
-  index_t                   step_column;
-  logic                     step_last;
-  logic                     take;
-  value_t [PORTS-1:0]       count;
-  line_t                    leave;
-  line_t                    settle;
-  line_t  [PORTS-1:0]       support;
-  line_t  [PORTS-1:0]       wanted;
-  index_t [PORTS-1:0]       match_row_q;
+  logic               level_valid;
+  index_t             level_row;
+  value_t [PORTS-1:0] level_residual;
+  value_t [PORTS-1:0] level_demand;
+  logic               step_valid;
+  index_t             step_row;
+  index_t             step_column;
+  logic               step_last;
+  logic               take;
+  value_t [PORTS-1:0] count;
+  line_t              leave;
+  line_t              settle;
+  line_t  [PORTS-1:0] support;
+  line_t  [PORTS-1:0] wanted;
+  index_t [PORTS-1:0] match_row_q;
 
   assign take = state_q == STATE_EMIT && perm.ready;
 
@@ -256,9 +256,9 @@ module eo_schedule_engine #(
   // Search
   // ==========================================================================
 
-  index_t                  free_row_q;
-  logic                    search_start;
-  logic                    search_fail;
+  index_t free_row_q;
+  logic   search_start;
+  logic   search_fail;
 
   assign search_start = state_q == STATE_PICK && row_matched_q != '1;
 
