@@ -38,9 +38,10 @@ DR-7  Lost grant strands a cell, grants to ports in reset  Medium   Grant-count 
                                                                     grant. Ports in reset are not scheduled
 DR-8  Two-cycle slots at proof size break every per-slot   High     Slot length fixed at eight cycles at both      ``make formal``, proof-size
       budget                                                        sizes                                          ``basic``
-DR-9  Lowest-index walk-back scatters input 0's            Medium   Parent whose matched pair leaves the shorter   ``make spacing``
-      connections                                                   piece of its connection, then least D', then   (92.3 %, target 3
-                                                                    lower index                                    missed)
+DR-9  Lowest-index walk-back scatters input 0's            Medium   Power-of-two levels, each weight placed at an  ``make engine-spacing``
+      connections                                                   aligned block of reversed-bits spread indices. (RTL, 98.692 %),
+                                                                    The search takes the path that gains most      ``make spacing``
+                                                                    wanted pairs, then the lower row and column    (model, 98.692 %)
 DR-10 Eight-port element over 40,000 cells                 Medium   Layout runs whole only under 40,000 cells,     ``make synth SYNTH_PORTS=8``
                                                                     otherwise unit by unit                         (122,799 cells, so unit by
                                                                                                                    unit)

@@ -82,9 +82,9 @@ named in each row. Targets are the element's requirements.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over 479,484 reserved cells in 16 cases at full size, including the skew limit, switchovers and engine calendars | `make test` (top-level cases) |
-| Permutations, full 32 x 32 demand | at most 994 | at most 623 (seeds 1 to 10), 584 to 636 over 200 matrices | `make engine-test`, `make engine-spacing` |
-| Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 15,306 | `make engine-test` |
-| Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % on the reference model (seeds 1 to 200, misses listed per row); the RTL engine follows once it is rebuilt to the specified algorithm | `make spacing` (model, summary also in `make model-test`), `make engine-spacing` (RTL, not yet run) |
+| Permutations, full 32 x 32 demand | at most 994 | at most 115 on the RTL engine (seeds 1 to 10), 109 to 118 over 200 matrices | `make engine-test`, `make engine-spacing` |
+| Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 30,478 from start to the last shadow write on the RTL engine (seeds 1 to 10), 29,052 to 30,857 over 200 matrices | `make engine-test`, `make engine-spacing` |
+| Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % (202,121 of 204,800) on the RTL engine and on the reference model, seeds 1 to 200, misses listed per row | `make engine-spacing` (RTL), `make spacing` (model, summary also in `make model-test`) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 122,799 cells, 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
@@ -102,14 +102,10 @@ Each entry below is a missing feature, a missed target or a test that fails.
   CREDIT_POOL reads zero, and target 4 is not measured. The case
   `credit_pool` fails for this reason and is reported by `make ci` without
   failing it.
-- The schedule engine RTL still implements the earlier decomposition (least
-  D' weights, golden-ratio order), which reached 92.348 % on target 3. The
-  Schedule Engine Algorithm now specifies power-of-two levels and a
-  reversed-bits spread table (98.692 % on the reference model), and the
-  spread table package is regenerated for it. Until the engine follows the
-  specification, `make engine-test`, `make engine-spacing` and the
-  top-level engine cases compare the RTL against vectors it does not
-  produce.
+- The synthesis figures above predate the power-of-two level engine. Its
+  pair RAM is now 32 column banks of 32 x 30 bits, which fall below the
+  macro threshold of the RAM wrapper and map to flops, and `make synth` has
+  not been rerun since.
 - Counter values are not yet checked against the testbench's own event
   counts. The top-level cases check only that counter accesses complete.
 - 400 MHz is not shown at full size. Before placement the worst path
