@@ -195,7 +195,8 @@ module eo_schedule_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> perm_total < 32'(PERM_BOUND));
 
   a_step_in_support :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> support[step_row][step_column]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid |-> support[step_row][step_column]);
 
   a_matching_between_searches :
   assert property (@(posedge clk) disable iff (!rst_n)
