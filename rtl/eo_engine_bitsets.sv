@@ -51,8 +51,8 @@ module eo_engine_bitsets #(
   // ==========================================================================
   // Updates
   // ==========================================================================
-  // Settled is cleared at every start and otherwise only set, so S and W
-  // need no clear of their own because every level start rewrites them.
+  // Only Settled is cleared at a start. S and W are rewritten row by row at
+  // every level start before a search reads them.
 
   always_ff @(posedge clk) begin
     if (clear) begin
