@@ -18,9 +18,45 @@ PYTHON       ?= python3
 export OBJCACHE   ?= $(shell command -v ccache > /dev/null && echo ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all ci lint test model-test elab formal mutants spacing synth clean
+.PHONY: all ci lint test model-test elab formal mutants mutants-lines mutants-draw-credit \
+        coverage coverage-report spacing synth clean
 
 all: lint test elab
+
+# ============================================================================
+# Verilator builds
+# ============================================================================
+# Verilator only writes the C++, and a sub-make compiles it, so the compile
+# jobs come from the job server of the calling make instead of adding to it.
+# COVERAGE=1 builds every testbench with line, branch and cover point
+# counters, and then each run writes a coverage file next to its log.
+
+COVERAGE      ?= 0
+VERILATE_JOBS ?= 2
+
+VERILATOR_BUILD_FLAGS := --main --exe --timing --verilate-jobs $(VERILATE_JOBS) \
+                         $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+
+verilator_compile = +$(MAKE) --no-print-directory -C $(@D) -f $(notdir $@).mk
+
+coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(basename $(1)).dat)
+
+# A build depends on a file holding the COVERAGE setting it was made with.
+# The file is rewritten only when the setting changes, which forces the
+# rebuild that make could not see otherwise.
+coverage_stamp = $(shell mkdir -p $(1) && { [ "$$(cat $(1)/coverage 2> /dev/null)" = \
+                 "$(COVERAGE)" ] || echo $(COVERAGE) > $(1)/coverage; })$(1)/coverage
+
+# count_verdicts LOGS: a log passes when its last line is a PASS verdict
+define count_verdicts
+passed=0; failed=0; \
+for log in $(1); do \
+    if tail -n 1 $$log 2> /dev/null | grep -q '^PASS '; then passed=$$((passed + 1)); \
+    else failed=$$((failed + 1)); fi; \
+done; \
+echo "$$passed passed, $$failed failed"; \
+test $$failed -eq 0
+endef
 
 # ============================================================================
 # Lint
@@ -72,40 +108,123 @@ clean:
 # ============================================================================
 # Mutants
 # ============================================================================
-# Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a
-# copy of the sources and run against the test that catches it.
+# Deliberate one-line bugs from dv/mutants/mutants.tsv, each applied to a
+# copy of the sources and run against the test that catches it. Every mutant
+# is a target of its own, so mutants run beside the cases, and a kill counts
+# in the summary only if the same test passes on the sources as they are.
 
-MUTANT_JOBS ?= 4
+MUTANT_TABLE  := dv/mutants/mutants.tsv
+MUTANT_RUNNER := dv/mutants/eo_run_mutants.py
+MUTANT_JOBS   ?= 4
 
-mutants: build/cases/full/.generated build/cases/proof/.generated
-	$(PYTHON) dv/mutants/eo_run_mutants.py --jobs $(MUTANT_JOBS)
+MUTANT_IDS       := $(shell awk -F'\t' '/^M[0-9]/ { print $$1 }' $(MUTANT_TABLE))
+MUTANT_TESTS     := $(shell awk -F'\t' '/^M[0-9]/ && $$8 ~ /:/ { print $$8 }' $(MUTANT_TABLE))
+MUTANT_RESULTS   := $(MUTANT_IDS:%=$(BUILD)/mutants/%.result)
+mutant_baseline = $(if $(filter engine:%,$(1)),$(ENGINE_RESULTS)/$(1:engine:%=%).log, \
+                  $(if $(filter sched:%,$(1)),build/sched_results/$(1:sched:%=%).log, \
+                  $(if $(filter equiv:%,$(1)),build/equiv/$(1:equiv:%=%)/status, \
+                  build/results/$(subst :,/,$(1)).log)))
+
+MUTANT_BASELINES := $(sort $(foreach test,$(MUTANT_TESTS),$(call mutant_baseline,$(test))))
+
+$(BUILD)/mutants/%.result: $(MUTANT_RUNNER) $(wildcard rtl/*.sv) $(TB_SOURCES) $(TB_INCLUDES) \
+    $(ENGINE_SOURCES) build/cases/full/.generated build/cases/proof/.generated
+	@mkdir -p $(@D)
+	+@$(PYTHON) $(MUTANT_RUNNER) --id $* --result $@ > $(basename $@).log 2>&1 || \
+	    { cat $(basename $@).log; exit 1; }
+	@cat $(basename $@).log
+
+.PHONY: mutant-summary
+mutant-summary: $(MUTANT_RESULTS) $(MUTANT_BASELINES)
+	@$(PYTHON) $(MUTANT_RUNNER) --summary
+
+mutants:
+	+@$(MAKE) --no-print-directory -k -j $(MUTANT_JOBS) mutant-summary
+
+# Every row's line found by its text, without building
+mutants-lines:
+	@$(PYTHON) $(MUTANT_RUNNER) --check
+
+# The credit scheduler's share of the table, drawn once its own tests pass.
+# The new rows get their catching test from the search that follows.
+CREDIT_MUTANTS := 4
+CREDIT_FILES    = $(filter-out %_checker.sv %_if.sv,$(wildcard rtl/eo_credit_scheduler*.sv))
+
+mutants-draw-credit: build/cases/full/.generated build/cases/proof/.generated
+	@test -n "$(CREDIT_FILES)" || { echo "no rtl/eo_credit_scheduler*.sv to draw from"; exit 1; }
+	@! grep -q '^M[0-9]*	credit	' $(MUTANT_TABLE) || { echo "credit rows already drawn"; exit 1; }
+	$(PYTHON) dv/mutants/eo_draw_mutants.py --unit credit --count $(CREDIT_MUTANTS) $(CREDIT_FILES)
+	$(PYTHON) $(MUTANT_RUNNER) --unit credit --find
+
+# ============================================================================
+# Coverage
+# ============================================================================
+# Line, branch and cover point counts of the RTL over the top-level cases and
+# the unit testbenches, merged by verilator_coverage. Exclusions are listed
+# with their reasons in dv/coverage/exclusions.tsv.
+
+COVERAGE_DIR    := $(BUILD)/coverage
+COVERAGE_LOGS   := $(TB_LOGS) $(ENGINE_LOGS) $(SCHED_LOGS)
+COVERAGE_TARGET := 90
+
+coverage:
+	+@$(MAKE) --no-print-directory -k COVERAGE=1 $(COVERAGE_LOGS); \
+	$(MAKE) --no-print-directory COVERAGE=1 coverage-report
+
+coverage-report: $(COVERAGE_LOGS)
+	@mkdir -p $(COVERAGE_DIR)
+	@$(PYTHON) dv/coverage/eo_coverage.py --target $(COVERAGE_TARGET) --out $(COVERAGE_DIR) \
+	    --exclusions dv/coverage/exclusions.tsv $(COVERAGE_LOGS)
 
 # ============================================================================
 # Continuous integration
 # ============================================================================
-# Every step is run, and each test case, testbench run and mutant counts once.
-# The top-level cases run before the mutants, whose kills count only against
-# cases that pass.
-# Cases in KNOWN_FAILURES are listed in the README known issues and are
-# reported without failing the run.
+# One make runs every step on CI_JOBS jobs, so builds, cases, testbench runs
+# and mutants share the cores. Each case, testbench run and mutant counts
+# once. Cases in KNOWN_FAILURES are listed in the README known issues and are
+# reported without failing the run. CI_COVERAGE=1 builds the testbenches with
+# coverage and adds the coverage targets, and CI_FORMAL=1 adds the proofs.
 
+CI_JOBS        ?= 8
+CI_COVERAGE    ?= 0
+CI_FORMAL      ?= 0
 KNOWN_FAILURES := full/credit_pool
 
+CI_CHECKS := lint elab $(if $(filter 1,$(CI_FORMAL)),formal)
+CI_COUNTS := model-test engine-test $(if $(SCHED_LOGS),sched-test) mutant-summary \
+             $(if $(filter 1,$(CI_COVERAGE)),coverage-report)
+CI_STEPS  := $(CI_CHECKS) $(CI_COUNTS)
+
+$(BUILD)/ci/engine-test.status: $(ENGINE_LOGS)
+$(BUILD)/ci/sched-test.status: $(SCHED_LOGS)
+$(BUILD)/ci/mutant-summary.status: $(MUTANT_RESULTS) $(MUTANT_BASELINES)
+$(BUILD)/ci/coverage-report.status: $(COVERAGE_LOGS)
+
+# A step records its exit status, so a failing step never stops the others
+$(CI_STEPS:%=$(BUILD)/ci/%.status): $(BUILD)/ci/%.status:
+	@mkdir -p $(@D)
+	+@$(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; echo $$? > $@
+
+.PHONY: ci-steps
+ci-steps: $(CI_STEPS:%=$(BUILD)/ci/%.status) $(TB_LOGS)
+
 ci:
-	@mkdir -p $(BUILD)/ci; passed=0; failed=0; \
-	for step in lint elab; do \
-	    if $(MAKE) --no-print-directory $$step > $(BUILD)/ci/$$step.log 2>&1; then \
+	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci
+	+@$(MAKE) --no-print-directory -k -j $(CI_JOBS) COVERAGE=$(CI_COVERAGE) ci-steps \
+	    > $(BUILD)/ci/make.log 2>&1; \
+	passed=0; failed=0; \
+	for step in $(CI_CHECKS); do \
+	    if [ "$$(cat $(BUILD)/ci/$$step.status 2> /dev/null)" = 0 ]; then \
 	        echo "PASS $$step"; passed=$$((passed + 1)); \
 	    else echo "FAIL $$step (log in $(BUILD)/ci/$$step.log)"; failed=$$((failed + 1)); fi; \
 	done; \
-	$(MAKE) --no-print-directory -k tb-test > $(BUILD)/ci/tb-test.log 2>&1; \
-	for step in model-test engine-test mutants; do \
-	    $(MAKE) --no-print-directory $$step > $(BUILD)/ci/$$step.log 2>&1; status=$$?; \
-	    counts=$$(grep -Eo '[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci/$$step.log | \
+	for step in $(CI_COUNTS); do \
+	    status=$$(cat $(BUILD)/ci/$$step.status 2> /dev/null || echo none); \
+	    counts=$$(grep -Eo '[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci/$$step.log 2> /dev/null | \
 	        awk '{ p += $$1; f += $$3 } END { print p + 0, f + 0, NR }'); \
 	    set -- $$counts; \
-	    if [ "$$3" -eq 0 ] || { [ $$status -ne 0 ] && [ "$$2" -eq 0 ]; }; then \
-	        echo "FAIL $$step: no result (log in $(BUILD)/ci/$$step.log)"; failed=$$((failed + 1)); \
+	    if [ "$$status" = none ] || [ "$$3" -eq 0 ] || { [ "$$status" != 0 ] && [ "$$2" -eq 0 ]; }; then \
+	        echo "FAIL $$step: no result (log in $(BUILD)/ci/make.log)"; failed=$$((failed + 1)); \
 	    else echo "$$step: $$1 passed, $$2 failed"; \
 	        passed=$$((passed + $$1)); failed=$$((failed + $$2)); fi; \
 	done; \
@@ -113,13 +232,15 @@ ci:
 	    log=build/results/$$name.log; \
 	    if [ -f $$log ] && tail -n 1 $$log | grep -q '^PASS '; then passed=$$((passed + 1)); \
 	    elif echo " $(KNOWN_FAILURES) " | grep -q " $$name "; then \
-	        echo "known issue $$name: $$(tail -n 1 $$log 2>/dev/null)"; \
-	    else echo "FAIL $$name: $$(tail -n 1 $$log 2>/dev/null || echo no log)"; failed=$$((failed + 1)); fi; \
+	        echo "known issue $$name: $$(tail -n 1 $$log 2> /dev/null)"; \
+	    else echo "FAIL $$name: $$(tail -n 1 $$log 2> /dev/null || echo no log)"; \
+	        failed=$$((failed + 1)); fi; \
 	done; \
-	grep -h '^target1:' build/results/full/*.log | \
+	grep -h '^target1:' build/results/full/*.log 2> /dev/null | \
 	    awk '{ n += $$2; if (NR == 1 || $$7 < lo) lo = $$7; if ($$9 > hi) hi = $$9 } \
 	    END { printf "target1: %d reserved cells, latency min %d max %d cycles\n", n, lo, hi }'; \
-	grep -h '^target2:' $(BUILD)/ci/engine-test.log; \
+	grep -h '^target2:' $(BUILD)/ci/engine-test.log 2> /dev/null; \
+	grep -h '^coverage:' $(BUILD)/ci/coverage-report.log 2> /dev/null; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 

@@ -24,9 +24,9 @@ CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
                  engine_full_port engine_demand_error engine_busy_rules
 CASES_PROOF   ?= basic
 
-TB_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall \
+TB_VERILATOR_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ps/1ps --assert -Wall \
                       --x-initial unique --x-assign unique \
-                      --top-module eo_tb_top -I$(TB_DIR) -j 0
+                      --top-module eo_tb_top -I$(TB_DIR)
 
 TB_PARAMS_full  := -GPORTS=32 -GBEATS=8 -GSLOTS=1024 -GCONTROL=64
 TB_PARAMS_proof := -GPORTS=4 -GBEATS=2 -GSLOTS=16 -GCONTROL=8
@@ -43,6 +43,10 @@ build/tb_full/Veo_tb_top build/tb_proof/Veo_tb_top: build/tb_%/Veo_tb_top: \
 	@mkdir -p $(@D)
 	verilator $(TB_VERILATOR_FLAGS) $(TB_PARAMS_$*) -Mdir $(@D) -o Veo_tb_top \
 	    $(TB_WAIVERS) -f $(TB_RTL_LIST) $(TB_CHECKERS) $(TB_SOURCES)
+	$(verilator_compile)
+
+build/tb_full/Veo_tb_top: $(call coverage_stamp,build/tb_full)
+build/tb_proof/Veo_tb_top: $(call coverage_stamp,build/tb_proof)
 
 # ============================================================================
 # Case files
@@ -63,7 +67,7 @@ define tb_run
 	@mkdir -p $(@D)
 	@timeout $(TB_TIMEOUT) $< +stim=build/cases/$(1)/$*.stim +exp=build/cases/$(1)/$*.exp \
 	    +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +verilator+quiet $(TB_PLUSARGS) \
-	    > $@.run 2>&1; \
+	    $(call coverage_file,$@) > $@.run 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then \
 	    echo "FAIL $*: timed out after $(TB_TIMEOUT) s" >> $@.run; \
@@ -86,13 +90,4 @@ build/results/proof/%.log: build/tb_proof/Veo_tb_top build/cases/proof/.generate
 
 .PHONY: tb-test
 tb-test: $(TB_LOGS)
-	@passed=0; failed=0; \
-	for log in $(TB_LOGS); do \
-	    if tail -n 1 $$log | grep -q '^PASS '; then \
-	        passed=$$((passed + 1)); \
-	    else \
-	        failed=$$((failed + 1)); \
-	    fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@$(call count_verdicts,$(TB_LOGS))

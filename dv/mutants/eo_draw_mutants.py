@@ -18,8 +18,8 @@ import sys
 from pathlib import Path
 
 TABLE = Path(__file__).with_name("mutants.tsv")
-NOTE = ("# Deliberate one-line test faults. Each is applied to a copy of the sources, "
-        "never to the product.")
+NOTE = ("# Deliberate test bugs. Each row is a one-line RTL fault applied to a copy of the "
+        "sources, never to the product.")
 
 # Fixed operator list, in order: (name, pattern, replacement)
 OPERATORS = [

@@ -2,21 +2,32 @@
 # ----------------------------------------------------------------------------
 # eo_run_mutants.py : apply each mutant to a copy and run its test
 # ----------------------------------------------------------------------------
-"""Run the deliberate one-line test faults of mutants.tsv.
+"""Run the deliberate one-line bugs of mutants.tsv.
 
 Each mutant is applied to its own copy of the sources under BUILD/mutants and
 run against the test named in its row. A mutant is killed when that test
 ends in FAIL, which includes an assertion stop and the testbench's cycle
 watchdog. A build error or a wall-clock timeout is reported and counts as
 not killed, and only a test whose own log in the main tree ends in PASS can
-kill. With --find, a row whose test is '-' is run against the candidate
-tests in order and the first test that kills it is written back. A row
-whose test reads 'survivor' is a known survivor and is reported, not run.
+kill.
+
+The line of a mutant is found by its old text. The recorded line number
+only picks the nearest match when the text stands more than once, so edits
+above the line do not break the row. A row whose text is no longer in the
+file fails as "line gone" and must be removed from the table.
+
+With --id and --result one mutant is run and its outcome written to a file,
+so make can run the mutants in parallel with the cases, and --summary then
+reads those files. With --find, a row whose test is '-' is run against the
+candidate tests in order and the first test that kills it is written back.
+A row whose test reads 'survivor' is a known survivor and is reported, not
+run.
 """
 
 import argparse
 import os
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -26,6 +37,9 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 COPIED = ("rtl", "dv", "syn", "Makefile")
 
+# Farther than this from the recorded line, a repeated text is not taken
+NEAR_LINES = 200
+
 TOP_CANDIDATES = ["proof:basic", "full:basic", "full:registers", "full:drain",
                   "full:switch_last_slot", "full:switch_wrap", "full:crc_delineation",
                   "full:gap", "full:skew_limit", "full:port_reset", "full:rst_n",
@@ -33,7 +47,18 @@ TOP_CANDIDATES = ["proof:basic", "full:basic", "full:registers", "full:drain",
 ENGINE_CANDIDATES = ["engine:proof_seed1", "engine:seed1", "engine:single_perm",
                      "engine:row_over", "engine:column_over", "engine:seed3_abort",
                      "engine:zero", "engine:full_port"]
-ENGINE_UNITS = ("engine", "spreader")
+CREDIT_CANDIDATES = ["sched:proof_random_1", "sched:proof_contention_1", "sched:proof_reset_1",
+                     "sched:proof_errors_1", "sched:random_1", "sched:lead_min_1",
+                     "sched:lead_max_1", "sched:ports_1", "full:credit_pool"]
+UNIT_CANDIDATES = {
+    "engine":   ENGINE_CANDIDATES + TOP_CANDIDATES,
+    "spreader": ENGINE_CANDIDATES + TOP_CANDIDATES,
+    "credit":   CREDIT_CANDIDATES + TOP_CANDIDATES,
+}
+
+# ============================================================================
+# Table
+# ============================================================================
 
 
 def read_table():
@@ -53,54 +78,106 @@ def log_target(test):
     kind, name = test.split(":", 1)
     if kind in ("full", "proof"):
         return f"build/results/{kind}/{name}.log"
+    if kind == "equiv":
+        return f"build/equiv/{name}/status"
+    if kind == "sched":
+        return f"build/sched_results/{name}.log"
     return f"build/engine_results/{name}.log"
 
 
+# ============================================================================
+# Mutant line
+# ============================================================================
+
+
+def code_of(text):
+    return " ".join(text.split("//")[0].split())
+
+
+def locate(lines, row):
+    """Line number of the row's old text, or None and the reason."""
+    recorded = int(row["line"])
+    wanted = code_of(row["old"])
+    matches = [number for number, text in enumerate(lines, 1) if code_of(text) == wanted]
+    if not matches:
+        return None, f"line gone: '{row['old']}' is no longer in {row['file']}"
+    if len(matches) == 1:
+        return matches[0], None
+    matches.sort(key=lambda number: abs(number - recorded))
+    nearest = abs(matches[0] - recorded)
+    if nearest > NEAR_LINES or abs(matches[1] - recorded) == nearest:
+        places = ", ".join(str(number) for number in sorted(matches))
+        return None, (f"line ambiguous: '{row['old']}' stands at lines {places} of "
+                      f"{row['file']}, none alone near line {recorded}")
+    return matches[0], None
+
+
+def mutate(text, row):
+    code = text.split("//")[0].strip()
+    if code == row["old"]:
+        return text.replace(row["old"], row["new"], 1)
+
+    # Reformatted line: the new text replaces the code and keeps the indent
+    indent = text[:len(text) - len(text.lstrip())]
+    comment = "  //" + text.split("//", 1)[1].rstrip("\n") if "//" in text else ""
+    return f"{indent}{row['new']}{comment}\n"
+
+
 def prepare(row, build):
+    """Copy of the sources with the mutant applied, or None and the reason."""
+    origin = ROOT / row["file"]
+    if not origin.exists():
+        return None, None, f"line gone: {row['file']} no longer exists"
+    lines = origin.read_text().splitlines(keepends=True)
+    number, problem = locate(lines, row)
+    if problem:
+        return None, None, problem
+
     work = build / "mutants" / row["id"]
     source = work / "src"
     if source.exists():
         shutil.rmtree(source)
     source.mkdir(parents=True)
     for name in COPIED:
-        origin = ROOT / name
-        if origin.is_dir():
-            shutil.copytree(origin, source / name)
+        if (ROOT / name).is_dir():
+            shutil.copytree(ROOT / name, source / name,
+                            ignore=shutil.ignore_patterns("__pycache__"))
         else:
-            shutil.copy2(origin, source / name)
+            shutil.copy2(ROOT / name, source / name)
     (source / "build").mkdir()
     (source / "build" / "cases").symlink_to((build / "cases").resolve())
 
-    # Edits above the line may move it, so a line that has moved is found by
-    # its text, and only a line that is gone or no longer unique drops out
-    path = source / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
-        matches = [index + 1 for index, text in enumerate(lines)
-                   if text.split("//")[0].strip() == row["old"]]
-        if len(matches) != 1:
-            return None, f"the old text of line {number} of {row['file']} is gone"
-        number = matches[0]
-    text = lines[number - 1]
-    lines[number - 1] = text.replace(row["old"], row["new"], 1)
-    path.write_text("".join(lines))
-    return source, None
+    lines[number - 1] = mutate(lines[number - 1], row)
+    (source / row["file"]).write_text("".join(lines))
+    return source, number, None
+
+
+# ============================================================================
+# Runs
+# ============================================================================
 
 
 def run_test(source, test, timeout):
     environment = dict(os.environ)
     environment.setdefault("CCACHE_DIR", str((ROOT / "build" / "ccache").resolve()))
     target = log_target(test)
-    try:
-        result = subprocess.run(["make", "-C", str(source), target, "BUILD=build"],
-                                capture_output=True, text=True, timeout=timeout,
-                                env=environment, check=False)
-    except subprocess.TimeoutExpired:
-        return "timeout"
+
+    # The copy builds without coverage whatever the caller's make asked for.
+    # A timeout kills the whole process group, so no simulator is left behind.
+    command = ["make", "-C", str(source), target, "BUILD=build", "COVERAGE=0"]
+    with open(source / "make.log", "w") as output:
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT,
+                                   env=environment, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+
     log = source / target
     if not log.exists():
-        return "build-error" if result.returncode else "no-log"
+        return "build error" if status else "no log"
     verdict = log.read_text().strip().splitlines()[-1]
     # The logs mark a wall-clock stop, which is no kill
     if "timed out" in verdict or "status 124" in verdict:
@@ -110,72 +187,196 @@ def run_test(source, test, timeout):
 
 def baseline_passes(test):
     log = ROOT / log_target(test)
-    return log.exists() and log.read_text().strip().splitlines()[-1].startswith("PASS")
+    if not log.exists():
+        return False
+    lines = log.read_text().strip().splitlines()
+    return bool(lines) and lines[-1].startswith("PASS")
 
 
-def run_row(row, build, find, timeout):
-    source, problem = prepare(row, build)
+def proved(test):
+    status = ROOT / log_target(test)
+    return status.exists() and status.read_text().split()[:1] == ["PASS"]
+
+
+def settle(outcome, detail):
+    """Final outcome once the baselines and equivalence proofs are known."""
+    if outcome == "killed" and not baseline_passes(detail):
+        return "no baseline"
+    if outcome == "equivalence":
+        return "proved" if proved(detail) else "not proved"
+    return outcome
+
+
+def run_row(row, build, find, timeout, check_baseline=True):
+    """Outcome of one row as (outcome, detail, line number)."""
+    source, number, problem = prepare(row, build)
     if problem:
-        return row, "gone", problem
+        return problem.split(":")[0], problem, None
+    moved = number if number != int(row["line"]) else None
     if row["test"] == "survivor":
-        return row, "survivor", "no test kills it, listed as a known issue"
+        return "survivor", "no test kills it, listed as a known issue", moved
+    if row["test"] == "waived":
+        return "waived", "reason in the table notes", moved
+    if row["test"].startswith("equiv:"):
+        return "equivalence", row["test"], moved
     if row["test"] != "-":
         tests = [row["test"]]
     elif find:
-        tests = (ENGINE_CANDIDATES + TOP_CANDIDATES) if row["unit"] in ENGINE_UNITS \
-            else TOP_CANDIDATES
+        tests = UNIT_CANDIDATES.get(row["unit"], TOP_CANDIDATES)
     else:
-        return row, "untested", "no catching test recorded"
+        return "untested", "no catching test recorded", moved
+
     outcome = "survived"
     for test in tests:
         # A kill counts only against a test that passes on the sources as they are
-        if not baseline_passes(test):
+        if check_baseline and not baseline_passes(test):
             if not find:
-                return row, "no-baseline", test
+                return "no baseline", test, moved
             continue
         outcome = run_test(source, test, timeout)
         if outcome == "killed":
-            return row, "killed", test
-        if outcome in ("build-error", "timeout", "no-log"):
-            return row, outcome, test
-    return row, outcome, ",".join(tests)
+            return "killed", test, moved
+        if outcome in ("build error", "timeout", "no log"):
+            return outcome, test, moved
+    return outcome, ",".join(tests), moved
+
+
+# ============================================================================
+# Results
+# ============================================================================
+
+
+def result_path(build, identity):
+    return build / "mutants" / f"{identity}.result"
+
+
+def write_result(path, outcome, detail, moved):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(f"{outcome}\t{detail}\t{moved or ''}\n")
+
+
+def read_result(path):
+    if not path.exists():
+        return "no result", f"{path} is missing", None
+    fields = path.read_text().rstrip("\n").split("\t")
+    if len(fields) != 3:
+        return "no result", f"{path} is unreadable", None
+    outcome, detail, moved = fields
+    return outcome, detail, int(moved) if moved else None
+
+
+def report(rows, outcomes, update_lines):
+    killed = 0
+    survivors = 0
+    failed = 0
+    for row in rows:
+        outcome, detail, moved = outcomes[row["id"]]
+        note = f" (line {row['line']} is now {moved})" if moved else ""
+        print(f"{row['id']} {row['unit']:9s} {outcome:14s} {detail}{note}")
+        if moved and update_lines:
+            row["line"] = str(moved)
+        if outcome in ("killed", "proved"):
+            killed += 1
+        elif outcome in ("survivor", "waived"):
+            survivors += 1
+        else:
+            failed += 1
+    gone = [row["id"] for row in rows if outcomes[row["id"]][0] == "line gone"]
+    if gone:
+        print(f"line gone in {' '.join(gone)}: remove these rows from {TABLE.name}")
+    print(f"known issue: {survivors} surviving or waived mutants")
+    print(f"{killed} passed, {failed} failed")
+    return failed
+
+
+# ============================================================================
+# Main
+# ============================================================================
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append")
     parser.add_argument("--id", action="append")
+    parser.add_argument("--result", type=Path, help="with one --id, write its outcome here")
+    parser.add_argument("--summary", action="store_true",
+                        help="report the outcomes written by --result runs")
     parser.add_argument("--find", action="store_true")
+    parser.add_argument("--check", action="store_true",
+                        help="only find every row's line, without building")
+    parser.add_argument("--update-lines", action="store_true",
+                        help="write moved line numbers back to the table")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--build", type=Path, default=ROOT / "build")
     args = parser.parse_args()
 
     notes, header, rows = read_table()
     chosen = [row for row in rows if (not args.unit or row["unit"] in args.unit) and
               (not args.id or row["id"] in args.id)]
-    subprocess.run(["make", "-C", str(ROOT), "build/cases/full/.generated",
-                    "build/cases/proof/.generated"], check=True, capture_output=True)
+    if args.id and len(chosen) != len(set(args.id)):
+        missing = set(args.id) - {row["id"] for row in chosen}
+        print(f"no row {' '.join(sorted(missing))} in {TABLE.name}")
+        return 1
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, args.build, args.find, args.timeout),
-                                chosen))
+    if args.check:
+        outcomes = {}
+        for row in chosen:
+            number, problem = None, None
+            origin = ROOT / row["file"]
+            if origin.exists():
+                number, problem = locate(origin.read_text().splitlines(), row)
+            else:
+                problem = f"line gone: {row['file']} no longer exists"
+            moved = number if number and number != int(row["line"]) else None
+            outcomes[row["id"]] = (problem.split(":")[0], problem, None) if problem \
+                else ("found", f"{row['file']}:{number}", moved)
+        failed = 0
+        for row in chosen:
+            outcome, detail, moved = outcomes[row["id"]]
+            note = f" (line {row['line']} is now {moved})" if moved else ""
+            print(f"{row['id']} {row['unit']:9s} {outcome:14s} {detail}{note}")
+            failed += outcome != "found"
+            if moved and args.update_lines:
+                row["line"] = str(moved)
+        if args.update_lines:
+            write_table(notes, header, rows)
+        print(f"{len(chosen) - failed} passed, {failed} failed")
+        return 0 if failed == 0 else 1
 
-    killed = 0
-    survivors = 0
-    for row, outcome, detail in results:
-        print(f"{row['id']} {row['unit']:9s} {outcome:11s} {detail}")
-        if outcome == "killed":
-            killed += 1
-            if args.find and row["test"] == "-":
-                row["test"] = detail
-        elif outcome == "survivor":
-            survivors += 1
-    if args.find:
+    # One mutant for make, whose baseline is checked in the summary
+    if args.result:
+        if len(chosen) != 1:
+            print("--result takes exactly one --id")
+            return 1
+        outcome, detail, moved = run_row(chosen[0], args.build, False, args.timeout,
+                                         check_baseline=False)
+        write_result(args.result, outcome, detail, moved)
+        print(f"{chosen[0]['id']} {outcome} {detail}")
+        return 0
+
+    if args.summary:
+        outcomes = {}
+        for row in chosen:
+            outcome, detail, moved = read_result(result_path(args.build, row["id"]))
+            outcomes[row["id"]] = (settle(outcome, detail), detail, moved)
+    else:
+        subprocess.run(["make", "-C", str(ROOT), "build/cases/full/.generated",
+                        "build/cases/proof/.generated"], check=True, capture_output=True)
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            results = list(pool.map(
+                lambda row: run_row(row, args.build, args.find, args.timeout), chosen))
+        outcomes = {row["id"]: (settle(outcome, detail), detail, moved)
+                    for row, (outcome, detail, moved) in zip(chosen, results)}
+        if args.find:
+            for row in chosen:
+                outcome, detail, _moved = outcomes[row["id"]]
+                if outcome == "killed" and row["test"] == "-":
+                    row["test"] = detail
+
+    failed = report(chosen, outcomes, args.update_lines)
+    if args.find or args.update_lines:
         write_table(notes, header, rows)
-    failed = len(results) - killed - survivors
-    print(f"known issue: {survivors} surviving mutants")
-    print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 

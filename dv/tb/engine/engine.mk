@@ -26,9 +26,9 @@ ENGINE_SOURCES    := rtl/eo_pkg.sv rtl/eo_spread_pkg.sv $(ENGINE_INTERFACES) $(E
 ENGINE_WAIVERS    := rtl/eo_lint.vlt $(ENGINE_DIR)/eo_engine_tb.vlt
 
 # Units below the schedule unit and the store are found by file name in rtl/
-ENGINE_FLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall \
+ENGINE_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ns/1ps --assert -Wall \
                 --x-initial unique --x-assign unique \
-                --top-module eo_engine_tb -y rtl -j 0
+                --top-module eo_engine_tb -y rtl
 
 ENGINE_PARAMS_full  := -GPORTS=32 -GSLOTS=1024 -GCONTROL=64
 ENGINE_PARAMS_proof := -GPORTS=4 -GSLOTS=16 -GCONTROL=8
@@ -46,6 +46,10 @@ $(ENGINE_BUILD)/full/Veo_engine_tb $(ENGINE_BUILD)/proof/Veo_engine_tb: \
 	@mkdir -p $(@D)
 	verilator $(ENGINE_FLAGS) $(ENGINE_PARAMS_$*) -Mdir $(@D) -o Veo_engine_tb \
 	    $(ENGINE_WAIVERS) $(ENGINE_SOURCES) > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+	$(verilator_compile) >> $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+
+$(ENGINE_BUILD)/full/Veo_engine_tb: $(call coverage_stamp,$(ENGINE_BUILD)/full)
+$(ENGINE_BUILD)/proof/Veo_engine_tb: $(call coverage_stamp,$(ENGINE_BUILD)/proof)
 
 # ============================================================================
 # Vectors
@@ -83,7 +87,7 @@ $(ENGINE_RESULTS)/$(1).log: $(ENGINE_BUILD)/$(2)/Veo_engine_tb $(ENGINE_VECTORS)
     $(if $(4),$(ENGINE_VECTORS)/$(4).sum.txt)
 	@mkdir -p $$(@D)
 	@timeout $(ENGINE_TIMEOUT) $$< +name=$(1) +vectors=$(ENGINE_VECTORS)/$(3) \
-	    $(if $(4),+preload=$(ENGINE_VECTORS)/$(4)) $(5) \
+	    $(if $(4),+preload=$(ENGINE_VECTORS)/$(4)) $(5) $$(call coverage_file,$$@) \
 	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_SEED) +verilator+quiet > $$@.run 2>&1; \
 	status=$$$$?; \
 	sed -i '/^- .*: Verilog .finish/d' $$@.run; \
@@ -104,7 +108,7 @@ $(ENGINE_RESULTS)/$(1).log: $(ENGINE_BUILD)/full/Veo_engine_tb \
     $(ENGINE_VECTORS)/fault_$(2)__$(3).sum.txt $(if $(4),$(ENGINE_VECTORS)/$(4).sum.txt)
 	@mkdir -p $$(@D)
 	@timeout $(ENGINE_TIMEOUT) $$< +name=$(1) +vectors=$(ENGINE_VECTORS)/fault_$(2)__$(3) \
-	    $(if $(4),+preload=$(ENGINE_VECTORS)/$(4)) \
+	    $(if $(4),+preload=$(ENGINE_VECTORS)/$(4)) $$(call coverage_file,$$@) \
 	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_SEED) +verilator+quiet > $$@.run 2>&1; \
 	sed -i '/^- .*: Verilog .finish/d' $$@.run; \
 	if tail -n 1 $$@.run | grep -q '^FAIL $(1): ' && grep -Eq '^ERROR.*$(5)' $$@.run; then \
@@ -164,22 +168,11 @@ engine-test: $(ENGINE_LOGS)
 	@awk '/^target2:/ { if ($$3 + 0 > p) p = $$3 + 0; if ($$5 + 0 > c) c = $$5 + 0 } \
 	    END { printf "target2: perm_count max %d, cycles max %d\n", p, c }' \
 	    $(ENGINE_TARGET2_LOGS)
-	@passed=0; failed=0; \
-	for log in $(ENGINE_LOGS); do \
-	    if tail -n 1 $$log | grep -q '^PASS '; then passed=$$((passed + 1)); \
-	    else failed=$$((failed + 1)); fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@$(call count_verdicts,$(ENGINE_LOGS))
 
 # Target 3 is measured on the calendars read back from the RTL
 engine-spacing: $(ENGINE_SPACING_LOGS)
-	@passed=0; failed=0; \
-	for log in $(ENGINE_SPACING_LOGS); do \
-	    if tail -n 1 $$log | grep -q '^PASS '; then passed=$$((passed + 1)); \
-	    else failed=$$((failed + 1)); fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
+	@$(call count_verdicts,$(ENGINE_SPACING_LOGS)); verdicts=$$?; \
 	awk '/^miss / { per_input[$$3]++ } \
 	    /^target3:/ { connections += $$3; misses += $$5 } \
 	    END { for (i = 0; i < 32; i++) printf "input %2d: %d misses\n", i, per_input[i]; \
@@ -187,4 +180,4 @@ engine-spacing: $(ENGINE_SPACING_LOGS)
 	          printf "target3: %d of %d connections without a miss (%.3f %%), limit 95 %%\n", \
 	              connections - misses, connections, share; \
 	          exit share < 95 }' $(ENGINE_SPACING_LOGS) && \
-	test $$failed -eq 0
+	test $$verdicts -eq 0
