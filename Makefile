@@ -14,9 +14,11 @@ SLANG        ?= slang
 PYTHON       ?= python3
 
 # Verilator builds share one compiler cache, so a mutant rebuilds only the
-# module it changes
-export OBJCACHE   ?= $(shell command -v ccache > /dev/null && echo ccache)
-export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+# module it changes. Paths below the tree are hashed as relative paths, so a
+# mutant copy elsewhere still hits the cache of the main build.
+export OBJCACHE       ?= $(shell command -v ccache > /dev/null && echo ccache)
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
 
 .PHONY: all ci lint test model-test elab formal mutants mutants-lines mutants-draw-credit \
         coverage coverage-report spacing synth clean
@@ -128,11 +130,23 @@ mutant_baseline = $(if $(filter engine:%,$(1)),$(ENGINE_RESULTS)/$(1:engine:%=%)
 MUTANT_BASELINES := $(sort $(foreach test,$(MUTANT_TESTS),$(call mutant_baseline,$(test))))
 
 $(BUILD)/mutants/%.result: $(MUTANT_RUNNER) $(wildcard rtl/*.sv) $(TB_SOURCES) $(TB_INCLUDES) \
-    $(ENGINE_SOURCES) build/cases/full/.generated build/cases/proof/.generated
+    $(ENGINE_SOURCES)
 	@mkdir -p $(@D)
 	+@$(PYTHON) $(MUTANT_RUNNER) --id $* --result $@ > $(basename $@).log 2>&1 || \
 	    { cat $(basename $@).log; exit 1; }
 	@cat $(basename $@).log
+
+# A mutant waits for the testbench of its own test, because the copy then
+# finds every C++ file but the mutated module's in the compiler cache. It
+# also needs the case files of that test, which the copy links to.
+mutant_needs = $(if $(filter full:% proof:%,$(1)), \
+               build/tb_$(firstword $(subst :, ,$(1)))/Veo_tb_top build/cases/$(subst :,/,$(1)).stim, \
+               $(if $(filter engine:proof_%,$(1)),$(ENGINE_BUILD)/proof/Veo_engine_tb, \
+               $(if $(filter engine:%,$(1)),$(ENGINE_BUILD)/full/Veo_engine_tb)))
+
+$(foreach row,$(shell awk -F'\t' '/^M[0-9]/ { print $$1 "=" $$8 }' $(MUTANT_TABLE)), \
+    $(eval $(BUILD)/mutants/$(firstword $(subst =, ,$(row))).result: \
+    $(call mutant_needs,$(lastword $(subst =, ,$(row))))))
 
 .PHONY: mutant-summary
 mutant-summary: $(MUTANT_RESULTS) $(MUTANT_BASELINES)
@@ -205,8 +219,14 @@ $(CI_STEPS:%=$(BUILD)/ci/%.status): $(BUILD)/ci/%.status:
 	@mkdir -p $(@D)
 	+@$(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; echo $$? > $@
 
+# Make starts jobs in the order of this list, so the cases and mutants that
+# run the schedule engine through a whole frame wait come first
+CI_LONG := $(filter build/results/full/engine_%,$(TB_LOGS)) \
+           $(foreach row,$(shell awk -F'\t' '$$8 ~ /^full:engine_/ { print $$1 }' $(MUTANT_TABLE)), \
+           $(BUILD)/mutants/$(row).result)
+
 .PHONY: ci-steps
-ci-steps: $(CI_STEPS:%=$(BUILD)/ci/%.status) $(TB_LOGS)
+ci-steps: $(CI_LONG) $(TB_LOGS) $(CI_STEPS:%=$(BUILD)/ci/%.status)
 
 ci:
 	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci

@@ -52,9 +52,25 @@ build/tb_proof/Veo_tb_top: $(call coverage_stamp,build/tb_proof)
 # Case files
 # ============================================================================
 
-build/cases/%/.generated: $(TB_GENERATOR) $(TB_MODEL)
-	@mkdir -p $(@D)
-	python3 $(TB_GENERATOR) --out $(@D) --size $*
+# Each case is written on its own, so cases start as soon as their files
+# are ready. Files of a case that the generator refuses are removed.
+
+define tb_case_files
+build/cases/$(1)/%.stim build/cases/$(1)/%.exp &: $(TB_GENERATOR) $(TB_MODEL)
+	@mkdir -p $$(@D)
+	python3 $(TB_GENERATOR) --out $$(@D) --size $(1) --case $$* || \
+	    { rm -f $$(@D)/$$*.stim $$(@D)/$$*.exp; exit 1; }
+endef
+
+$(eval $(call tb_case_files,full))
+$(eval $(call tb_case_files,proof))
+
+.PRECIOUS: build/cases/%.stim build/cases/%.exp
+
+build/cases/full/.generated: $(CASES_FULL:%=build/cases/full/%.stim)
+	@touch $@
+
+build/cases/proof/.generated: $(CASES_PROOF:%=build/cases/proof/%.stim)
 	@touch $@
 
 # ============================================================================
@@ -78,10 +94,10 @@ define tb_run
 	@tail -n 1 $@ | sed "s/^/$(1): /"
 endef
 
-build/results/full/%.log: build/tb_full/Veo_tb_top build/cases/full/.generated
+build/results/full/%.log: build/tb_full/Veo_tb_top build/cases/full/%.stim
 	$(call tb_run,full)
 
-build/results/proof/%.log: build/tb_proof/Veo_tb_top build/cases/proof/.generated
+build/results/proof/%.log: build/tb_proof/Veo_tb_top build/cases/proof/%.stim
 	$(call tb_run,proof)
 
 # ============================================================================

@@ -35,7 +35,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
-COPIED = ("rtl", "dv", "syn", "Makefile")
+COPIED = ("rtl", "dv", "syn", "sw", "Makefile")
 
 # Farther than this from the recorded line, a repeated text is not taken
 NEAR_LINES = 200
@@ -162,9 +162,10 @@ def run_test(source, test, timeout):
     environment.setdefault("CCACHE_DIR", str((ROOT / "build" / "ccache").resolve()))
     target = log_target(test)
 
-    # The copy builds without coverage whatever the caller's make asked for.
-    # A timeout kills the whole process group, so no simulator is left behind.
-    command = ["make", "-C", str(source), target, "BUILD=build", "COVERAGE=0"]
+    # The copy builds with the caller's COVERAGE setting, which make passes
+    # on, so its compiles hit the cache of the main build. A timeout kills
+    # the whole process group, so no simulator is left behind.
+    command = ["make", "-C", str(source), target, "BUILD=build"]
     with open(source / "make.log", "w") as output:
         process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT,
                                    env=environment, start_new_session=True)
