@@ -46,8 +46,14 @@ coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(basename
 # A build depends on a file holding the COVERAGE setting it was made with.
 # The file is rewritten only when the setting changes, which forces the
 # rebuild that make could not see otherwise.
-coverage_stamp = $(shell mkdir -p $(1) && { [ "$$(cat $(1)/coverage 2> /dev/null)" = \
-                 "$(COVERAGE)" ] || echo $(COVERAGE) > $(1)/coverage; })$(1)/coverage
+coverage_stamp = $(1)/coverage.setting
+
+%/coverage.setting: FORCE
+	@mkdir -p $(@D)
+	@[ "$$(cat $@ 2> /dev/null)" = "$(COVERAGE)" ] || echo $(COVERAGE) > $@
+
+.PHONY: FORCE
+FORCE:
 
 # count_verdicts LOGS: a log passes when its last line is a PASS verdict
 define count_verdicts

@@ -17,6 +17,7 @@ TB_MODEL      := $(wildcard dv/model/*.py dv/tests/cases/*)
 TB_WAIVERS    ?= rtl/eo_lint.vlt
 TB_SEED       ?= 1
 TB_TIMEOUT    ?= 1800
+TB_WALL_LIMIT ?= 14400
 TB_PLUSARGS   ?=
 
 CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
@@ -78,15 +79,20 @@ build/cases/proof/.generated: $(CASES_PROOF:%=build/cases/proof/%.stim)
 # ============================================================================
 # A run that ends without its own verdict (simulator abort, assertion stop or
 # timeout) gets a FAIL line appended, so every log closes with a verdict.
+# TB_TIMEOUT limits the CPU time of a run, because a loaded machine would
+# stretch a wall-clock limit. A far longer wall-clock limit stays as a guard.
 
 define tb_run
 	@mkdir -p $(@D)
-	@timeout $(TB_TIMEOUT) $< +stim=build/cases/$(1)/$*.stim +exp=build/cases/$(1)/$*.exp \
+	@(ulimit -t $(TB_TIMEOUT); exec timeout $(TB_WALL_LIMIT) $< \
+	    +stim=build/cases/$(1)/$*.stim +exp=build/cases/$(1)/$*.exp \
 	    +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +verilator+quiet $(TB_PLUSARGS) \
-	    $(call coverage_file,$@) > $@.run 2>&1; \
+	    $(call coverage_file,$@)) > $@.run 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then \
-	    echo "FAIL $*: timed out after $(TB_TIMEOUT) s" >> $@.run; \
+	    echo "FAIL $*: timed out after $(TB_WALL_LIMIT) s" >> $@.run; \
+	elif [ $$status -eq 152 ] || [ $$status -eq 137 ]; then \
+	    echo "FAIL $*: timed out after $(TB_TIMEOUT) s of CPU time" >> $@.run; \
 	elif ! tail -n 1 $@.run | grep -Eq '^(PASS $*|FAIL $*: .*)$$'; then \
 	    echo "FAIL $*: simulator exited with status $$status" >> $@.run; \
 	fi; \

@@ -40,10 +40,11 @@ COPIED = ("rtl", "dv", "syn", "sw", "Makefile")
 # Farther than this from the recorded line, a repeated text is not taken
 NEAR_LINES = 200
 
-TOP_CANDIDATES = ["proof:basic", "full:basic", "full:registers", "full:drain",
-                  "full:switch_last_slot", "full:switch_wrap", "full:crc_delineation",
-                  "full:gap", "full:skew_limit", "full:port_reset", "full:rst_n",
-                  "full:full_port"]
+# Candidates in order of run time, shortest first
+TOP_CANDIDATES = ["proof:basic", "full:registers", "full:port_reset", "full:crc_delineation",
+                  "full:gap", "full:skew_limit", "full:full_port", "full:switch_wrap",
+                  "full:drain", "full:rst_n", "full:switch_last_slot", "full:basic",
+                  "full:engine_demand_error"]
 ENGINE_CANDIDATES = ["engine:proof_seed1", "engine:seed1", "engine:single_perm",
                      "engine:row_over", "engine:column_over", "engine:seed3_abort",
                      "engine:zero", "engine:full_port"]
@@ -208,12 +209,14 @@ def settle(outcome, detail):
     return outcome
 
 
-def run_row(row, build, find, timeout, check_baseline=True):
+def run_row(row, build, find, timeout, check_baseline=True, trial=None):
     """Outcome of one row as (outcome, detail, line number)."""
     source, number, problem = prepare(row, build)
     if problem:
         return problem.split(":")[0], problem, None
     moved = number if number != int(row["line"]) else None
+    if trial:
+        row = dict(row, test=trial)
     if row["test"] == "survivor":
         return "survivor", "no test kills it, listed as a known issue", moved
     if row["test"] == "waived":
@@ -303,6 +306,8 @@ def main():
     parser.add_argument("--summary", action="store_true",
                         help="report the outcomes written by --result runs")
     parser.add_argument("--find", action="store_true")
+    parser.add_argument("--trial", help="run the chosen rows against this test instead, "
+                                        "without changing the table")
     parser.add_argument("--check", action="store_true",
                         help="only find every row's line, without building")
     parser.add_argument("--update-lines", action="store_true",
@@ -366,7 +371,8 @@ def main():
                         "build/cases/proof/.generated"], check=True, capture_output=True)
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             results = list(pool.map(
-                lambda row: run_row(row, args.build, args.find, args.timeout), chosen))
+                lambda row: run_row(row, args.build, args.find, args.timeout,
+                                    trial=args.trial), chosen))
         outcomes = {row["id"]: (settle(outcome, detail), detail, moved)
                     for row, (outcome, detail, moved) in zip(chosen, results)}
         if args.find:

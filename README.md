@@ -61,7 +61,13 @@ issues).
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after installing its
-prerequisites. It runs the targets below and closes with `N passed, N failed`.
+prerequisites (ccache with apt, numpy with pip). It runs the targets below
+and closes with `N passed, N failed`. All steps run in one make with
+`CI_JOBS` jobs (8 by default), so testbench builds, cases, unit testbench
+runs and mutants share the cores, and the C++ compiles of every Verilator
+build take their jobs from the same pool. `CI_COVERAGE=1` adds
+`make coverage` and `CI_FORMAL=1` adds `make formal`. Both are off until
+every unit runs at the top level.
 
 | Target | What it runs |
 |---|---|
@@ -69,10 +75,30 @@ prerequisites. It runs the targets below and closes with `N passed, N failed`.
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
 | `make test` | Model self-tests, the schedule unit testbench and the top-level cases |
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
+| `make coverage` | Line, branch and cover point coverage of the RTL over the top-level cases and unit testbenches |
+| `make mutants-lines` | Finds the line of every mutant by its text, without building |
+| `make mutants-draw-credit` | Draws the credit scheduler's four mutants and searches their catching tests (once) |
 | `make formal` | SymbiYosys proofs at proof size |
 | `make spacing` | Target 3 on the reference model (outside `make ci`) |
 | `make engine-spacing` | Target 3 on the RTL engine, 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports) |
+
+`make coverage` builds the testbenches with `COVERAGE=1`, runs the cases of
+`dv/tests.mk` and the unit testbench runs, merges their data with
+`verilator_coverage` and reports the lines and branches (if and else arms,
+case items) of `rtl/` without the bound checkers. It fails below 90 % of
+lines or of branches. Every exclusion is listed with its reason in
+`dv/coverage/exclusions.tsv`. The per-file table, the missed lines and
+branches, the cover points and annotated sources are written to
+`build/coverage`.
+
+The mutants of `dv/mutants/mutants.tsv` are deliberate test bugs. The
+runner finds a mutant's line by its text, and the recorded line number only
+picks the nearest of several matches, so edits above the line do not break
+a row. A row whose text is no longer in its file fails with `line gone`. A
+row leaves the table only when it does not build or its line is gone, and
+later draws only add rows. A row's test may move to a faster test only when
+that test kills it, and the table then names the new test.
 
 ## Measured results
 
