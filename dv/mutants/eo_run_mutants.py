@@ -7,9 +7,11 @@
 Each mutant is applied to its own copy of the sources under BUILD/mutants and
 run against the test named in its row. A mutant is killed when that test
 ends in FAIL, which includes an assertion stop and the testbench's cycle
-watchdog. A build error or a wall-clock timeout is reported and counts as
+watchdog. A build error or a timeout is reported and counts as
 not killed, and only a test whose own log in the main tree ends in PASS can
-kill.
+kill. A row whose test reads equiv:ID counts when the equivalence proof of
+that mutant passed, and a row that reads survivor or waived is a known
+issue, reported and not run.
 
 The line of a mutant is found by its old text. The recorded line number
 only picks the nearest match when the text stands more than once, so edits
@@ -19,9 +21,8 @@ file fails as "line gone" and must be removed from the table.
 With --id and --result one mutant is run and its outcome written to a file,
 so make can run the mutants in parallel with the cases, and --summary then
 reads those files. With --find, a row whose test is '-' is run against the
-candidate tests in order and the first test that kills it is written back.
-A row whose test reads 'survivor' is a known survivor and is reported, not
-run.
+candidate tests in order and the first test that kills it is written back,
+and --trial runs rows against another test without changing the table.
 """
 
 import argparse
@@ -124,13 +125,19 @@ def mutate(text, row):
     return f"{indent}{row['new']}{comment}\n"
 
 
-def prepare(row, build):
-    """Copy of the sources with the mutant applied, or None and the reason."""
+def find_line(row):
+    """Lines of the row's file and the mutant's line number, or the reason."""
     origin = ROOT / row["file"]
     if not origin.exists():
         return None, None, f"line gone: {row['file']} no longer exists"
     lines = origin.read_text().splitlines(keepends=True)
     number, problem = locate(lines, row)
+    return lines, number, problem
+
+
+def prepare(row, build):
+    """Copy of the sources with the mutant applied, or None and the reason."""
+    lines, number, problem = find_line(row)
     if problem:
         return None, None, problem
 
@@ -269,8 +276,9 @@ def read_result(path):
     return outcome, detail, int(moved) if moved else None
 
 
-def report(rows, outcomes, update_lines):
-    killed = 0
+def report(rows, outcomes, update_lines, passing=("killed", "proved"),
+           known=("survivor", "waived")):
+    passed = 0
     survivors = 0
     failed = 0
     for row in rows:
@@ -279,17 +287,18 @@ def report(rows, outcomes, update_lines):
         print(f"{row['id']} {row['unit']:9s} {outcome:14s} {detail}{note}")
         if moved and update_lines:
             row["line"] = str(moved)
-        if outcome in ("killed", "proved"):
-            killed += 1
-        elif outcome in ("survivor", "waived"):
+        if outcome in passing:
+            passed += 1
+        elif outcome in known:
             survivors += 1
         else:
             failed += 1
     gone = [row["id"] for row in rows if outcomes[row["id"]][0] == "line gone"]
     if gone:
         print(f"line gone in {' '.join(gone)}: remove these rows from {TABLE.name}")
-    print(f"known issue: {survivors} surviving or waived mutants")
-    print(f"{killed} passed, {failed} failed")
+    if known:
+        print(f"known issue: {survivors} surviving or waived mutants")
+    print(f"{passed} passed, {failed} failed")
     return failed
 
 
@@ -328,26 +337,13 @@ def main():
     if args.check:
         outcomes = {}
         for row in chosen:
-            number, problem = None, None
-            origin = ROOT / row["file"]
-            if origin.exists():
-                number, problem = locate(origin.read_text().splitlines(), row)
-            else:
-                problem = f"line gone: {row['file']} no longer exists"
+            _lines, number, problem = find_line(row)
             moved = number if number and number != int(row["line"]) else None
             outcomes[row["id"]] = (problem.split(":")[0], problem, None) if problem \
                 else ("found", f"{row['file']}:{number}", moved)
-        failed = 0
-        for row in chosen:
-            outcome, detail, moved = outcomes[row["id"]]
-            note = f" (line {row['line']} is now {moved})" if moved else ""
-            print(f"{row['id']} {row['unit']:9s} {outcome:14s} {detail}{note}")
-            failed += outcome != "found"
-            if moved and args.update_lines:
-                row["line"] = str(moved)
+        failed = report(chosen, outcomes, args.update_lines, passing=("found",), known=())
         if args.update_lines:
             write_table(notes, header, rows)
-        print(f"{len(chosen) - failed} passed, {failed} failed")
         return 0 if failed == 0 else 1
 
     # One mutant for make, whose baseline is checked in the summary
