@@ -38,8 +38,9 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 COPIED = ("rtl", "dv", "syn", "sw", "Makefile")
 
-# Farther than this from the recorded line, a repeated text is not taken
-NEAR_LINES = 200
+# A repeated text is taken only when it stands alone this near the
+# recorded line
+NEAR_LINES = 50
 
 # Candidates in order of run time, shortest first
 TOP_CANDIDATES = ["proof:basic", "full:registers", "full:port_reset", "full:crc_delineation",
@@ -97,21 +98,35 @@ def code_of(text):
 
 
 def locate(lines, row):
-    """Line number of the row's old text, or None and the reason."""
+    """Line number of the row's old text, or None and the reason.
+
+    A text that stands once in the file is taken wherever it is. A repeated
+    text is taken at the recorded line, or else only when a single match
+    lies within NEAR_LINES of it. The nearest of several matches is never
+    guessed, because repeated lines (reset branches, for one) move together.
+    """
     recorded = int(row["line"])
     wanted = code_of(row["old"])
     matches = [number for number, text in enumerate(lines, 1) if code_of(text) == wanted]
     if not matches:
-        return None, f"line gone: '{row['old']}' is no longer in {row['file']}"
-    if len(matches) == 1:
-        return matches[0], None
-    matches.sort(key=lambda number: abs(number - recorded))
-    nearest = abs(matches[0] - recorded)
-    if nearest > NEAR_LINES or abs(matches[1] - recorded) == nearest:
-        places = ", ".join(str(number) for number in sorted(matches))
-        return None, (f"line ambiguous: '{row['old']}' stands at lines {places} of "
-                      f"{row['file']}, none alone near line {recorded}")
-    return matches[0], None
+        return None, f"line gone: '{row['old']}' is no longer in {row['file']}{elsewhere(row)}"
+    if len(matches) == 1 or recorded in matches:
+        return (matches[0] if len(matches) == 1 else recorded), None
+    near = [number for number in matches if abs(number - recorded) <= NEAR_LINES]
+    if len(near) == 1:
+        return near[0], None
+    places = ", ".join(str(number) for number in matches)
+    return None, (f"line ambiguous: '{row['old']}' stands at lines {places} of {row['file']}, "
+                  f"not alone within {NEAR_LINES} lines of line {recorded}")
+
+
+def elsewhere(row):
+    """Where else in rtl/ the old text stands, as a hint for the table."""
+    wanted = code_of(row["old"])
+    places = [f"{path.relative_to(ROOT)}:{number}" for path in sorted((ROOT / "rtl").glob("*.sv"))
+              for number, text in enumerate(path.read_text().splitlines(), 1)
+              if code_of(text) == wanted and str(path.relative_to(ROOT)) != row["file"]]
+    return f" (the same text stands at {', '.join(places)})" if places else ""
 
 
 def mutate(text, row):
