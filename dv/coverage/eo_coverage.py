@@ -10,8 +10,9 @@ read here because the simulator's own get_coverage() returns 0.
 
 Lines are the source lines of the line and branch points of rtl/, bound
 checkers excepted. A line is hit when any point on it is hit. Branches are
-the if and else arms and the case items. Cover points are the cover
-properties, which sit in the checkers and are reported apart.
+every point but a plain block: if, else and else-if arms, case items and
+both arms of a conditional operator. Cover points are the cover properties,
+which sit in the checkers and are reported apart.
 """
 
 import argparse
@@ -66,8 +67,13 @@ def code_of(text):
 # ============================================================================
 # Exclusions
 # ============================================================================
-# file, kind (line or branch), code of the line, reason. The code finds the
-# line, so an exclusion follows its line when the file is edited.
+# Each row names a file, the kind of point (if, else, elsif, case,
+# cond_then, cond_else, block or all), the code of the line the point starts
+# on, and the reason. The code finds the line, so an exclusion follows its
+# line when the file is edited. An excluded point takes its branch and the
+# lines only it covers out of the figures.
+
+KINDS = ("if", "else", "elsif", "case", "cond_then", "cond_else", "block", "all")
 
 
 def read_exclusions(path):
@@ -78,26 +84,28 @@ def read_exclusions(path):
         fields = text.split("\t")
         if fields[0] == "file":
             continue
-        if len(fields) != 4 or fields[1] not in ("line", "branch") or not fields[3].strip():
-            raise SystemExit(f"coverage: {path} line {number} needs file, line or branch, "
-                             f"code and a reason")
+        if len(fields) != 4 or fields[1] not in KINDS or not fields[3].strip():
+            raise SystemExit(f"coverage: {path} line {number} needs a file, a point kind "
+                             f"({', '.join(KINDS)}), the code and a reason")
         exclusions.append({"file": fields[0], "kind": fields[1], "code": code_of(fields[2]),
                            "reason": fields[3], "used": 0})
     return exclusions
 
 
-def excluded_lines(exclusions, kind):
-    """(file, line) pairs of the exclusions of a kind, marking those that match."""
-    chosen = set()
+def excluded(fields, exclusions, sources):
+    """True when an exclusion matches the point, which is then marked used."""
+    name = fields.get("f", "")
     for exclusion in exclusions:
-        if exclusion["kind"] != kind or not Path(exclusion["file"]).exists():
+        if exclusion["file"] != name or exclusion["kind"] not in ("all", fields.get("o")):
             continue
-        lines = Path(exclusion["file"]).read_text().splitlines()
-        for number, text in enumerate(lines, 1):
-            if code_of(text) == exclusion["code"]:
-                chosen.add((exclusion["file"], number))
-                exclusion["used"] += 1
-    return chosen
+        if name not in sources:
+            sources[name] = Path(name).read_text().splitlines() if Path(name).exists() else []
+        lines = sources[name]
+        line = int(fields["l"])
+        if line <= len(lines) and code_of(lines[line - 1]) == exclusion["code"]:
+            exclusion["used"] += 1
+            return True
+    return False
 
 
 # ============================================================================
@@ -134,10 +142,14 @@ def main():
                    check=True, stdout=subprocess.DEVNULL)
     points = parse_points(merged)
 
-    # Line and branch points of the RTL
-    line_count = defaultdict(int)
-    branch_count = defaultdict(int)
+    # Line and branch points of the RTL. Points of the same line and column
+    # come once per parameter set and are added up.
+    exclusions = read_exclusions(args.exclusions)
+    sources = {}
+    lines = defaultdict(int)
+    branches = defaultdict(int)
     cover_count = defaultdict(int)
+    skipped = set()
     for fields, count in points:
         name = fields.get("f", "")
         kind = fields.get("t", "")
@@ -146,18 +158,14 @@ def main():
             continue
         if not in_scope(name) or kind not in ("line", "branch"):
             continue
+        if excluded(fields, exclusions, sources):
+            skipped.add((name, int(fields["l"]), fields.get("o")))
+            continue
         for line in source_lines(fields.get("S", fields["l"])):
-            line_count[(name, line)] = max(line_count[(name, line)], count)
-        if kind == "branch" or fields.get("o") == "case":
+            lines[(name, line)] = max(lines[(name, line)], count)
+        if fields.get("o") != "block":
             key = (name, int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
-            branch_count[key] += count
-
-    exclusions = read_exclusions(args.exclusions)
-    skip_lines = excluded_lines(exclusions, "line")
-    skip_branches = excluded_lines(exclusions, "branch")
-    lines = {key: count for key, count in line_count.items() if key not in skip_lines}
-    branches = {key: count for key, count in branch_count.items()
-                if (key[0], key[1]) not in skip_branches}
+            branches[key] += count
     stale = [e for e in exclusions if not e["used"]]
 
     # Per file table
@@ -199,7 +207,7 @@ def main():
           f"annotated sources in {args.out}/annotated")
     print(f"coverage: lines {line_share:.1f} % ({line_hit} of {len(lines)}), branches "
           f"{branch_share:.1f} % ({branch_hit} of {len(branches)}), target {args.target:g} %, "
-          f"{len(skip_lines) + len(skip_branches)} lines excluded, {len(data)} runs")
+          f"{len(skipped)} points excluded, {len(data)} runs")
     passed = [line_share >= args.target, branch_share >= args.target]
     failed = passed.count(False) + (1 if missing or stale else 0)
     print(f"{passed.count(True)} passed, {failed} failed")
