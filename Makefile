@@ -20,8 +20,8 @@ export OBJCACHE       ?= $(shell command -v ccache > /dev/null && echo ccache)
 export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 
-.PHONY: all ci lint test model-test elab formal mutants mutants-lines mutants-draw-credit \
-        coverage coverage-report spacing synth clean
+.PHONY: all ci lint test model-test elab formal spacing synth clean \
+        mutants mutants-lines mutants-draw mutants-draw-credit coverage coverage-report
 
 all: lint test elab
 
@@ -36,6 +36,8 @@ all: lint test elab
 COVERAGE      ?= 0
 VERILATE_JOBS ?= 2
 
+# Simulations stay single-threaded, because cases and mutants run side by
+# side and already fill the cores.
 VERILATOR_BUILD_FLAGS := --main --exe --timing --verilate-jobs $(VERILATE_JOBS) \
                          $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
@@ -146,7 +148,8 @@ $(BUILD)/mutants/%.result: $(MUTANT_RUNNER) $(wildcard rtl/*.sv) $(TB_SOURCES) $
 # finds every C++ file but the mutated module's in the compiler cache. It
 # also needs the case files of that test, which the copy links to.
 mutant_needs = $(if $(filter full:% proof:%,$(1)), \
-               build/tb_$(firstword $(subst :, ,$(1)))/Veo_tb_top build/cases/$(subst :,/,$(1)).stim, \
+               build/tb_$(firstword $(subst :, ,$(1)))/Veo_tb_top \
+               build/cases/$(subst :,/,$(1)).stim, \
                $(if $(filter engine:proof_%,$(1)),$(ENGINE_BUILD)/proof/Veo_engine_tb, \
                $(if $(filter engine:%,$(1)),$(ENGINE_BUILD)/full/Veo_engine_tb)))
 
@@ -165,16 +168,24 @@ mutants:
 mutants-lines:
 	@$(PYTHON) $(MUTANT_RUNNER) --check
 
-# The credit scheduler's share of the table, drawn once its own tests pass.
-# The new rows get their catching test from the search that follows.
+# New rows for a unit (make mutants-draw UNIT=name COUNT=n FILES="..."),
+# half of them in control logic. Each new row then gets the first candidate
+# test that kills it.
+mutants-draw: build/cases/full/.generated build/cases/proof/.generated
+	@test -n "$(UNIT)" && test -n "$(COUNT)" && test -n "$(FILES)" || \
+	    { echo "mutants-draw needs UNIT, COUNT and FILES"; exit 1; }
+	$(PYTHON) dv/mutants/eo_draw_mutants.py --unit $(UNIT) --count $(COUNT) $(FILES)
+	$(PYTHON) $(MUTANT_RUNNER) --unit $(UNIT) --find
+
+# The credit scheduler's share of the table, drawn once its own tests pass
 CREDIT_MUTANTS := 4
 CREDIT_FILES    = $(filter-out %_checker.sv %_if.sv,$(wildcard rtl/eo_credit_scheduler*.sv))
 
-mutants-draw-credit: build/cases/full/.generated build/cases/proof/.generated
+mutants-draw-credit:
 	@test -n "$(CREDIT_FILES)" || { echo "no rtl/eo_credit_scheduler*.sv to draw from"; exit 1; }
 	@! grep -q '^M[0-9]*	credit	' $(MUTANT_TABLE) || { echo "credit rows already drawn"; exit 1; }
-	$(PYTHON) dv/mutants/eo_draw_mutants.py --unit credit --count $(CREDIT_MUTANTS) $(CREDIT_FILES)
-	$(PYTHON) $(MUTANT_RUNNER) --unit credit --find
+	+@$(MAKE) --no-print-directory mutants-draw UNIT=credit COUNT=$(CREDIT_MUTANTS) \
+	    FILES="$(CREDIT_FILES)"
 
 # ============================================================================
 # Coverage
@@ -225,11 +236,14 @@ $(CI_STEPS:%=$(BUILD)/ci/%.status): $(BUILD)/ci/%.status:
 	@mkdir -p $(@D)
 	+@$(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; echo $$? > $@
 
-# Make starts jobs in the order of this list, so the cases and mutants that
-# run the schedule engine through a whole frame wait come first
-CI_LONG := $(filter build/results/full/engine_%,$(TB_LOGS)) \
-           $(foreach row,$(shell awk -F'\t' '$$8 ~ /^full:engine_/ { print $$1 }' $(MUTANT_TABLE)), \
-           $(BUILD)/mutants/$(row).result)
+# Make starts jobs in the order of this list, so the cases of over 300,000
+# cycles and the mutants caught by them come first
+CI_LONG_CASES := engine_busy_rules engine_switch engine_full_port be_long_queue
+
+CI_LONG := $(filter $(CI_LONG_CASES:%=build/results/full/%.log),$(TB_LOGS)) \
+           $(foreach row,$(shell awk -F'\t' '/^M[0-9]/ { print $$1 "=" $$8 }' $(MUTANT_TABLE)), \
+           $(if $(filter $(CI_LONG_CASES:%=full:%),$(lastword $(subst =, ,$(row)))), \
+           $(BUILD)/mutants/$(firstword $(subst =, ,$(row))).result))
 
 .PHONY: ci-steps
 ci-steps: $(CI_LONG) $(TB_LOGS) $(CI_STEPS:%=$(BUILD)/ci/%.status)
@@ -249,8 +263,10 @@ ci:
 	    counts=$$(grep -Eo '[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci/$$step.log 2> /dev/null | \
 	        awk '{ p += $$1; f += $$3 } END { print p + 0, f + 0, NR }'); \
 	    set -- $$counts; \
-	    if [ "$$status" = none ] || [ "$$3" -eq 0 ] || { [ "$$status" != 0 ] && [ "$$2" -eq 0 ]; }; then \
-	        echo "FAIL $$step: no result (log in $(BUILD)/ci/make.log)"; failed=$$((failed + 1)); \
+	    if [ "$$status" = none ] || [ "$$3" -eq 0 ] || \
+	        { [ "$$status" != 0 ] && [ "$$2" -eq 0 ]; }; then \
+	        echo "FAIL $$step: no result (logs in $(BUILD)/ci/$$step.log and make.log)"; \
+	        failed=$$((failed + 1)); \
 	    else echo "$$step: $$1 passed, $$2 failed"; \
 	        passed=$$((passed + $$1)); failed=$$((failed + $$2)); fi; \
 	done; \

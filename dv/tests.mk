@@ -56,8 +56,11 @@ build/tb_proof/Veo_tb_top: $(call coverage_stamp,build/tb_proof)
 # Each case is written on its own, so cases start as soon as their files
 # are ready. Files of a case that the generator refuses are removed.
 
+TB_CASE_MODEL = $(filter-out dv/tests/cases/%,$(TB_MODEL)) $(wildcard dv/tests/cases/_*)
+
 define tb_case_files
-build/cases/$(1)/%.stim build/cases/$(1)/%.exp &: $(TB_GENERATOR) $(TB_MODEL)
+build/cases/$(1)/%.stim build/cases/$(1)/%.exp &: $(TB_GENERATOR) $(TB_CASE_MODEL) \
+    dv/tests/cases/%.py
 	@mkdir -p $$(@D)
 	python3 $(TB_GENERATOR) --out $$(@D) --size $(1) --case $$* || \
 	    { rm -f $$(@D)/$$*.stim $$(@D)/$$*.exp; exit 1; }

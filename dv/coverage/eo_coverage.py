@@ -179,9 +179,9 @@ def main():
 
     report = ["file                              lines           branches"]
     for name in sorted(per_file):
-        hit, total, branch_hit, branch_total = per_file[name]
+        hit, total, taken, arms = per_file[name]
         report.append(f"{name:33s} {hit:5d}/{total:<5d} {percent(hit, total):5.1f} %  "
-                      f"{branch_hit:5d}/{branch_total:<5d} {percent(branch_hit, branch_total):5.1f} %")
+                      f"{taken:5d}/{arms:<5d} {percent(taken, arms):5.1f} %")
     missed = [f"{name}:{line} line" for (name, line), count in sorted(lines.items()) if not count]
     missed += [f"{name}:{line} {kind} (column {column})"
                for (name, line, column, kind), count in sorted(branches.items()) if not count]

@@ -20,7 +20,7 @@ file fails as "line gone" and must be removed from the table.
 
 With --id and --result one mutant is run and its outcome written to a file,
 so make can run the mutants in parallel with the cases, and --summary then
-reads those files. With --find, a row whose test is '-' is run against the
+reads those files. With --find, each row whose test is '-' is run against the
 candidate tests in order and the first test that kills it is written back,
 and --trial runs rows against another test without changing the table.
 """
@@ -343,7 +343,7 @@ def main():
 
     notes, header, rows = read_table()
     chosen = [row for row in rows if (not args.unit or row["unit"] in args.unit) and
-              (not args.id or row["id"] in args.id)]
+              (not args.id or row["id"] in args.id) and (not args.find or row["test"] == "-")]
     if args.id and len(chosen) != len(set(args.id)):
         missing = set(args.id) - {row["id"] for row in chosen}
         print(f"no row {' '.join(sorted(missing))} in {TABLE.name}")
