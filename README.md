@@ -117,6 +117,9 @@ named in each row. Targets are the element's requirements.
 | Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, 5 survive | `make mutants` |
+| RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 98.5 % (993 of 1,008 lines, 11 points excluded), over 16 full-size cases, proof basic and 26 schedule unit runs | `make coverage` |
+| RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 98.1 % (505 of 515 arms), cover points 9 of 9 | `make coverage` |
+| `make ci` run time on 8 cores | at most 10 minutes, 30 minutes once coverage and proofs join | 23 minutes with the serial flow, the parallel flow not yet timed (see known issues) | `.ci/run` |
 | Proofs at proof size | every property proved | 4 of 4 pass (2 unbounded, 2 bounded at depth 76) | `make formal` |
 
 ## Known issues
@@ -155,7 +158,20 @@ Each entry below is a missing feature, a missed target or a test that fails.
   permutation bound) are written as assertions but not yet proved.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
   proved as one design, only its calendar, receive and switch parts.
-- `make coverage` is not written, and `make formal` is not part of `make ci`.
-- `make ci` took 23 minutes on 8 cores against an aim of 10. The
-  top-level testbench build, the three cases that run the schedule engine
-  (about 350,000 cycles each) and the mutant rebuilds take most of it.
+- Coverage and the proofs are not yet part of `make ci`. They join when
+  `CI_COVERAGE=1` and `CI_FORMAL=1` are set in the Makefile. The coverage
+  misses that remain are the best-effort paths of the crossbar, the
+  transmit ports and the registers, which wait for the credit scheduler,
+  and three behaviours no case exercises (a bad header in PRESYNC, a slot
+  without a valid calendar row, a calendar control access answered after
+  more than one wait cycle).
+- `make ci` took 23 minutes on 8 cores against an aim of 10 with the serial
+  flow, in which the three cases that run the schedule engine (336,472 to
+  442,968 cycles each) and the mutant rebuilds took most of the time. The
+  flow now runs every step in one make on 8 jobs, writes each case's files
+  on its own, and builds each mutant after the testbench of its test, so
+  that only the mutated module is compiled again. It has not been timed
+  alone on 8 cores, because the machine was shared during the change. Each
+  of the three engine cases still waits for the 300,000-cycle test limit
+  of an engine run before it switches, so it alone sets a floor of several
+  minutes.
