@@ -233,18 +233,25 @@ def settle(outcome, detail):
 
 def run_row(row, build, find, timeout, check_baseline=True, trial=None):
     """Outcome of one row as (outcome, detail, line number)."""
+    if trial:
+        row = dict(row, test=trial)
+
+    # Rows that are not run only need their line
+    if row["test"] in ("survivor", "waived") or row["test"].startswith("equiv:"):
+        _lines, number, problem = find_line(row)
+        if problem:
+            return problem.split(":")[0], problem, None
+        moved = number if number != int(row["line"]) else None
+        if row["test"] == "survivor":
+            return "survivor", "no test kills it, listed as a known issue", moved
+        if row["test"] == "waived":
+            return "waived", "reason in the table notes", moved
+        return "equivalence", row["test"], moved
+
     source, number, problem = prepare(row, build)
     if problem:
         return problem.split(":")[0], problem, None
     moved = number if number != int(row["line"]) else None
-    if trial:
-        row = dict(row, test=trial)
-    if row["test"] == "survivor":
-        return "survivor", "no test kills it, listed as a known issue", moved
-    if row["test"] == "waived":
-        return "waived", "reason in the table notes", moved
-    if row["test"].startswith("equiv:"):
-        return "equivalence", row["test"], moved
     if row["test"] != "-":
         tests = [row["test"]]
     elif find:

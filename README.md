@@ -119,7 +119,7 @@ named in each row. Targets are the element's requirements.
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, 5 survive | `make mutants` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 98.5 % (993 of 1,008 lines, 11 points excluded), over 16 full-size cases, proof basic and 26 schedule unit runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 98.1 % (505 of 515 arms), cover points 9 of 9 | `make coverage` |
-| `make ci` run time on 8 cores | at most 10 minutes, 30 minutes once coverage and proofs join | 23 minutes with the serial flow, the parallel flow not yet timed (see known issues) | `.ci/run` |
+| `make ci` run time on 8 cores | at most 10 minutes, 30 minutes once coverage and proofs join | 23 minutes with the serial flow, the parallel flow not yet timed alone (see known issues) | `.ci/run` |
 | Proofs at proof size | every property proved | 4 of 4 pass (2 unbounded, 2 bounded at depth 76) | `make formal` |
 
 ## Known issues
@@ -171,7 +171,10 @@ Each entry below is a missing feature, a missed target or a test that fails.
   flow now runs every step in one make on 8 jobs, writes each case's files
   on its own, and builds each mutant after the testbench of its test, so
   that only the mutated module is compiled again. It has not been timed
-  alone on 8 cores, because the machine was shared during the change. Each
+  alone on 8 cores, because the machine was shared during the change. On
+  the shared machine (load average 25 to 50) with two jobs, `make -j 2
+  coverage` and then `make ci CI_JOBS=2 CI_COVERAGE=1` took 53 and 34
+  minutes and used 4,015 CPU seconds together, proofs not included. Each
   of the three engine cases still waits for the 300,000-cycle test limit
-  of an engine run before it switches, so it alone sets a floor of several
-  minutes.
+  of an engine run before it switches, so each is several minutes on its
+  own.
