@@ -170,7 +170,8 @@ mutants-lines:
 
 # New rows for a unit (make mutants-draw UNIT=name COUNT=n FILES="..."),
 # half of them in control logic. Each new row then gets the first candidate
-# test that kills it.
+# test that kills it, among those whose own log passes, so the tests must
+# have run before the draw.
 mutants-draw: build/cases/full/.generated build/cases/proof/.generated
 	@test -n "$(UNIT)" && test -n "$(COUNT)" && test -n "$(FILES)" || \
 	    { echo "mutants-draw needs UNIT, COUNT and FILES"; exit 1; }
