@@ -61,7 +61,13 @@ issues).
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after installing its
-prerequisites. It runs the targets below and closes with `N passed, N failed`.
+prerequisites (ccache with apt, numpy with pip). It runs the targets below
+and closes with `N passed, N failed`. All steps run in one make with
+`CI_JOBS` jobs (8 by default), so testbench builds, cases, unit testbench
+runs and mutants share the cores, and the C++ compiles of every Verilator
+build take their jobs from the same pool. `CI_COVERAGE=1` adds
+`make coverage` and `CI_FORMAL=1` adds `make formal`. Both are off until
+every unit runs at the top level.
 
 | Target | What it runs |
 |---|---|
@@ -69,10 +75,30 @@ prerequisites. It runs the targets below and closes with `N passed, N failed`.
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
 | `make test` | Model self-tests, targets 2 and 3 on the reference model, the schedule unit testbench and the top-level cases |
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
+| `make coverage` | Line, branch and cover point coverage of the RTL over the top-level cases and unit testbenches |
+| `make mutants-lines` | Finds the line of every mutant by its text, without building |
+| `make mutants-draw-credit` | Draws the credit scheduler's four mutants and searches their catching tests (once) |
 | `make formal` | SymbiYosys proofs at proof size |
 | `make spacing` | Target 3 on the reference model with every miss listed (the summary also runs in `make test`) |
 | `make engine-spacing` | Target 3 on the RTL engine, 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports) |
+
+`make coverage` builds the testbenches with `COVERAGE=1`, runs the cases of
+`dv/tests.mk` and the unit testbench runs, merges their data with
+`verilator_coverage` and reports the lines and branches (if and else arms,
+case items) of `rtl/` without the bound checkers. It fails below 90 % of
+lines or of branches. Every exclusion is listed with its reason in
+`dv/coverage/exclusions.tsv`. The per-file table, the missed lines and
+branches, the cover points and annotated sources are written to
+`build/coverage`.
+
+The mutants of `dv/mutants/mutants.tsv` are deliberate test bugs. The
+runner finds a mutant's line by its text, and the recorded line number only
+picks the nearest of several matches, so edits above the line do not break
+a row. A row whose text is no longer in its file fails with `line gone`. A
+row leaves the table only when it does not build or its line is gone, and
+later draws only add rows. A row's test may move to a faster test only when
+that test kills it, and the table then names the new test.
 
 ## Measured results
 
@@ -91,6 +117,9 @@ named in each row. Targets are the element's requirements.
 | Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, 5 survive | `make mutants` |
+| RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 98.5 % (993 of 1,008 lines, 11 points excluded), over 16 full-size cases, proof basic and 26 schedule unit runs | `make coverage` |
+| RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 98.1 % (505 of 515 arms), cover points 9 of 9 | `make coverage` |
+| `make ci` run time on 8 cores | at most 10 minutes, 30 minutes once coverage and proofs join | 23 minutes with the serial flow, the parallel flow not yet timed alone (see known issues) | `.ci/run` |
 | Proofs at proof size | every property proved | 4 of 4 pass (2 unbounded, 2 bounded at depth 76) | `make formal` |
 
 ## Known issues
@@ -129,7 +158,23 @@ Each entry below is a missing feature, a missed target or a test that fails.
   permutation bound) are written as assertions but not yet proved.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
   proved as one design, only its calendar, receive and switch parts.
-- `make coverage` is not written, and `make formal` is not part of `make ci`.
-- `make ci` took 23 minutes on 8 cores against an aim of 10. The
-  top-level testbench build, the three cases that run the schedule engine
-  (about 350,000 cycles each) and the mutant rebuilds take most of it.
+- Coverage and the proofs are not yet part of `make ci`. They join when
+  `CI_COVERAGE=1` and `CI_FORMAL=1` are set in the Makefile. The coverage
+  misses that remain are the best-effort paths of the crossbar, the
+  transmit ports and the registers, which wait for the credit scheduler,
+  and three behaviours no case exercises (a bad header in PRESYNC, a slot
+  without a valid calendar row, a calendar control access answered after
+  more than one wait cycle).
+- `make ci` took 23 minutes on 8 cores against an aim of 10 with the serial
+  flow, in which the three cases that run the schedule engine (336,472 to
+  442,968 cycles each) and the mutant rebuilds took most of the time. The
+  flow now runs every step in one make on 8 jobs, writes each case's files
+  on its own, and builds each mutant after the testbench of its test, so
+  that only the mutated module is compiled again. It has not been timed
+  alone on 8 cores, because the machine was shared during the change. On
+  the shared machine (load average 25 to 50) with two jobs, `make -j 2
+  coverage` and then `make ci CI_JOBS=2 CI_COVERAGE=1` took 53 and 34
+  minutes and used 4,015 CPU seconds together, proofs not included. Each
+  of the three engine cases still waits for the 300,000-cycle test limit
+  of an engine run before it switches, so each is several minutes on its
+  own.
