@@ -446,7 +446,10 @@ slot t - G. The state used for slot t + 1 includes every grant of slot t.
 
 A cell departing from port i in slot d = t - G without a new grant carries a
 refresh (GR) of the cumulative grant count of pair (i, d mod PORTS) after the
-grants of slot t. GR is clear while that pair waits for a baseline.
+grants of slot t. GR is clear while that pair waits for a baseline. The count
+sent with a grant of slot t, the refresh count and the baseline state that
+clears GR are all taken from the state used for slot t + 1 (section 9.4),
+which holds the grants of slot t and every update used for slot t + 1.
 
 9.3 Grant lead
 --------------
@@ -456,7 +459,10 @@ before its slot and read by the crossbar four slots after it, so a 64-entry
 ring never holds two slots in one entry. Writes of GRANT_LEAD are refused
 outside that range, while best effort is enabled, while the ring holds a
 grant, and while a switch is armed or draining. Clearing CTRL.BE_ENABLE stops
-new grants, and the ring is empty G + 6 slots later (STATUS.RING_EMPTY).
+new grants. STATUS.RING_EMPTY is set at the latest 8 x G + 52 cycles after
+the cycle in which the clear takes effect, because the last slot granted can
+have its row taken in the cycle before, and its entry is read 8 x G + 52
+cycles after that row.
 
 9.4 Update timing
 -----------------
@@ -481,6 +487,21 @@ Grants of slot t - 1            always
 
 A header update is a request count (RV) or a credit count (CV) in a good
 header received in SYNC, whatever the cell's type, stamp or window.
+
+The grants of slot t are applied in cycle c(t + 1), after every other update
+used for slot t + 1. A request count used for slot t + 1 but not for slot t is
+therefore checked against the grant count before the grants of slot t, and a
+pool takes the window's updates, each clamped to CREDIT_INIT, before the
+grants of slot t are subtracted. An update takes effect in cycle e, which is
+n + 4 for a header update and n for the other events of the table, so it is
+used for slot t exactly when e <= c(t) - 2. Updates of one port are applied
+in the order of e, and within one cycle in the order CREDIT_INIT write or
+BE_RESET, header update, refund. A refund that would raise a pool above
+CREDIT_INIT is clamped and raises the credit-error alarm. A header with a
+request error and a credit step error counts two request errors.
+
+The headers of one receive port are at least two cycles apart, because a
+cell has at least two beats. The scheduler relies on this spacing.
 
 10 Registers
 ============

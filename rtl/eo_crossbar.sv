@@ -4,7 +4,8 @@
 
 module eo_crossbar #(
     parameter int PORTS = eo_pkg::NUM_PORTS,
-    parameter int BEATS = eo_pkg::BEATS_PER_CELL
+    parameter int BEATS = eo_pkg::BEATS_PER_CELL,
+    parameter int SLOTS = eo_pkg::SLOTS_PER_FRAME
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,7 +66,7 @@ module eo_crossbar #(
   logic [PORTS-1:0][PORT_W-1:0] mode_select_q;
 
   assign ring.read  = calendar.row_valid;
-  assign ring.index = calendar.slot[RING_W-1:0];
+  assign ring.index = RING_W'({calendar.frame, calendar.slot[$clog2(SLOTS)-1:0]});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,6 +262,6 @@ module eo_crossbar #(
 
   // Row position beyond the ring index is not needed here
   logic unused_row_position;
-  assign unused_row_position = ^{calendar.frame, calendar.slot[SLOT_W-1:RING_W]};
+  assign unused_row_position = ^{calendar.frame, calendar.slot};
 
 endmodule

@@ -32,6 +32,10 @@ rtl/eo_schedule_unit.sv
 rtl/eo_counters.sv
 rtl/eo_interrupts.sv
 rtl/eo_csr.sv
+rtl/eo_sched_input.sv
+rtl/eo_sched_wavefront.sv
+rtl/eo_sched_ring.sv
+rtl/eo_credit_scheduler.sv
 rtl/eo_top.sv
 rtl/eo_top_checker.sv
 rtl/eo_rx_port_checker.sv
@@ -42,3 +46,4 @@ rtl/eo_schedule_engine_checker.sv
 rtl/eo_slot_spreader_checker.sv
 rtl/eo_schedule_unit_checker.sv
 rtl/eo_csr_checker.sv
+rtl/eo_credit_scheduler_checker.sv

@@ -117,7 +117,8 @@ module eo_top #(
 
   eo_crossbar #(
       .PORTS(PORTS),
-      .BEATS(BEATS)
+      .BEATS(BEATS),
+      .SLOTS(SLOTS)
   ) u_crossbar (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -202,22 +203,28 @@ module eo_top #(
   );
 
   // ==========================================================================
-  // Credit scheduler, not yet built
+  // Credit scheduler
   // ==========================================================================
-  // Its ports are held idle: the grant ring stays empty, no grant or refresh
-  // reaches a transmit header and the pools read zero.
 
-  assign ring.grant_valid     = '0;
-  assign ring.grant_select    = '0;
-  assign grants.strobe        = 1'b0;
-  assign grants.grant         = '0;
-  assign grants.refresh       = '0;
-  assign grants.port          = '0;
-  assign grants.count         = '0;
-  assign grants.lead          = '0;
-  assign events.request_error = '0;
-  assign events.credit_error  = '0;
-  assign ring_empty           = 1'b1;
-  assign credit_pool          = '0;
+  eo_credit_scheduler #(
+      .PORTS  (PORTS),
+      .SLOTS  (SLOTS),
+      .CONTROL(CONTROL)
+  ) u_scheduler (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .timer            (timer),
+      .port_ctrl        (port_ctrl),
+      .headers          (headers),
+      .calendar         (cal_sched),
+      .ring             (ring),
+      .grants           (grants),
+      .events           (events),
+      .ring_empty       (ring_empty),
+      .credit_pool      (credit_pool),
+      .credit_init_write(credit_init_write),
+      .credit_init_value(credit_init_value),
+      .credit_init      (credit_init)
+  );
 
 endmodule
