@@ -492,7 +492,10 @@ The grants of slot t are applied in cycle c(t + 1), after every other update
 used for slot t + 1. A request count used for slot t + 1 but not for slot t is
 therefore checked against the grant count before the grants of slot t, and a
 pool takes the window's updates, each clamped to CREDIT_INIT, before the
-grants of slot t are subtracted. An update takes effect in cycle e, which is
+grants of slot t are subtracted. A grant of slot t to input i leaves
+grant[i][j] unchanged when a BE_RESET of input i is used for slot t + 1 but
+not for slot t, so a baseline loaded in that window stands. Such a grant is
+still sent and written to the ring. An update takes effect in cycle e, which is
 n + 4 for a header update and n for the other events of the table, so it is
 used for slot t exactly when e <= c(t) - 2. Updates of one port are applied
 in the order of e, and within one cycle in the order CREDIT_INIT write or

@@ -114,6 +114,7 @@ module eo_sched_input #(
 
   logic               in_flight_q;
   logic               in_flight_cancel_q;
+  logic               in_flight_kept_q;
   logic [INDEX_W-1:0] in_flight_port_q;
   logic [COUNT_W-1:0] in_flight_count_q;
 
@@ -300,19 +301,29 @@ module eo_sched_input #(
   // Grant in flight
   // ==========================================================================
   // Set in the cycle the grant takes effect and cleared by its RAM update. A
-  // baseline load of the same pair in between replaces the count, so the
-  // update then leaves the counter alone and the count sent is kept here.
+  // best-effort reset in the same window keeps the counter as the reset and
+  // baseline left it. A baseline load of the pair after that cycle replaces
+  // the count, so the update then leaves the counter alone as well and the
+  // count sent is kept here.
+
+  logic reset_window_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      reset_window_q     <= 1'b0;
       in_flight_q        <= 1'b0;
       in_flight_cancel_q <= 1'b0;
+      in_flight_kept_q   <= 1'b0;
       in_flight_port_q   <= '0;
       in_flight_count_q  <= '0;
     end else begin
+      if (apply_cycle) reset_window_q <= 1'b0;
+      else if (be_reset) reset_window_q <= 1'b1;
+
       if (apply_cycle) begin
         in_flight_q        <= apply_grant;
-        in_flight_cancel_q <= 1'b0;
+        in_flight_cancel_q <= reset_window_q || be_reset;
+        in_flight_kept_q   <= 1'b0;
         in_flight_port_q   <= INDEX_W'(apply_port);
       end else if (update_step) begin
         in_flight_q <= 1'b0;
@@ -320,6 +331,7 @@ module eo_sched_input #(
 
       if (header_baseline && header_in_flight) begin
         in_flight_cancel_q <= 1'b1;
+        in_flight_kept_q   <= 1'b1;
         in_flight_count_q  <= counters.grant + 1'b1;
       end
     end
@@ -335,7 +347,7 @@ module eo_sched_input #(
       refresh_count <= '0;
       refresh_ready <= 1'b0;
     end else begin
-      if (update_step) grant_count <= in_flight_cancel_q ? in_flight_count_q : update_grant;
+      if (update_step) grant_count <= in_flight_kept_q ? in_flight_count_q : update_grant;
       if (access_q == ACCESS_REFRESH) refresh_count <= counters.grant;
       if (refresh_sample) refresh_ready <= !baseline_wait_q[INDEX_W'(refresh_port)];
     end
