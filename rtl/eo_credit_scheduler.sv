@@ -57,18 +57,15 @@ module eo_credit_scheduler #(
 
   logic [STAGES:0] stage;
   logic [STAGES:1] stage_q;
-  logic [APPLY_STAGE:1] best_effort_q;
+  logic [APPLY_STAGE:LOAD_STAGE+1] grant_coming_q;
 
   assign stage = {stage_q, calendar.row_valid};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_q       <= '0;
-      best_effort_q <= '0;
+      stage_q <= '0;
     end else begin
-      stage_q       <= stage[STAGES-1:0];
-      best_effort_q <= {best_effort_q[APPLY_STAGE-1:1],
-                        calendar.row_valid && port_ctrl.be_enable};
+      stage_q <= stage[STAGES-1:0];
     end
   end
 
@@ -222,8 +219,19 @@ module eo_credit_scheduler #(
       .empty       (ring_idle)
   );
 
-  // Grants still on their way to the ring count as held
-  assign ring_empty = ring_idle && best_effort_q == '0;
+  // A slot with any request will grant, because the matching is maximal, so
+  // its grants count as held from the cycle after the load. This closes the
+  // gap in which a CREDIT_INIT write could pass ahead of them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_coming_q <= '0;
+    end else begin
+      grant_coming_q <= {grant_coming_q[APPLY_STAGE-1:LOAD_STAGE+1],
+                         stage[LOAD_STAGE] && request != '0};
+    end
+  end
+
+  assign ring_empty = ring_idle && grant_coming_q == '0;
 
   // ==========================================================================
   // Update delays
@@ -283,7 +291,6 @@ module eo_credit_scheduler #(
   logic [PORTS-1:0][COUNT_W-1:0] pool_q;
   logic [PORTS-1:0][COUNT_W-1:0] credit_base_q;
   logic [PORTS-1:0]              credit_wait_q;
-  logic [PORTS-1:0]              credit_excess_q;
   logic [PORTS-1:0]              credit_backward_q;
 
   logic [PORTS-1:0][COUNT_W-1:0] pool_updated;
@@ -291,6 +298,7 @@ module eo_credit_scheduler #(
   logic [PORTS-1:0][COUNT_W-1:0] credit_base_next;
   logic [PORTS-1:0]              credit_wait_next;
   logic [PORTS-1:0]              credit_excess;
+  logic [PORTS-1:0]              refund_excess;
   logic [PORTS-1:0]              credit_backward;
   logic [PORTS-1:0]              pool_take;
 
@@ -306,6 +314,7 @@ module eo_credit_scheduler #(
       credit_base_next[port]  = credit_base_q[port];
       credit_wait_next[port]  = credit_wait_q[port] || be_reset[port];
       credit_excess[port]     = 1'b0;
+      refund_excess[port]     = 1'b0;
       credit_backward[port]   = 1'b0;
       increase                = credit_count[port] - credit_base_q[port];
       sum                     = '0;
@@ -334,7 +343,7 @@ module eo_credit_scheduler #(
       if (refund[port]) begin
         if (pool >= credit_init[port]) begin
           pool                = credit_init[port];
-          credit_excess[port] = 1'b1;
+          refund_excess[port] = 1'b1;
         end else begin
           pool = pool + 1'b1;
         end
@@ -350,13 +359,11 @@ module eo_credit_scheduler #(
       pool_q            <= '0;
       credit_base_q     <= '0;
       credit_wait_q     <= '1;
-      credit_excess_q   <= '0;
       credit_backward_q <= '0;
     end else begin
       pool_q            <= pool_next;
       credit_base_q     <= credit_base_next;
       credit_wait_q     <= credit_wait_next;
-      credit_excess_q   <= credit_excess;
       credit_backward_q <= credit_backward;
     end
   end
@@ -365,8 +372,7 @@ module eo_credit_scheduler #(
     for (int port = 0; port < PORTS; port++) pool_ready[port] = pool_q[port] != '0;
   end
 
-  assign credit_pool         = pool_q;
-  assign events.credit_error = credit_excess_q;
+  assign credit_pool = pool_q;
 
   // ==========================================================================
   // Pair state, one block per input
@@ -403,30 +409,40 @@ module eo_credit_scheduler #(
   end
 
   // ==========================================================================
-  // Request error events
+  // Error events
   // ==========================================================================
-  // A header can fail both its request and its credit check, and the two
-  // checks end in different cycles, so errors queue for one pulse each.
+  // One header can fail its request check and its credit step, and a credit
+  // step and a refund can both overflow a pool in one cycle. The events queue
+  // so each is counted by its own pulse.
 
-  logic [PORTS-1:0][1:0] error_queue_q;
+  logic [PORTS-1:0][1:0] request_queue_q;
+  logic [PORTS-1:0][1:0] excess_queue_q;
   logic [PORTS-1:0]      request_error_q;
+  logic [PORTS-1:0]      credit_error_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      error_queue_q   <= '0;
+      request_queue_q <= '0;
+      excess_queue_q  <= '0;
       request_error_q <= '0;
+      credit_error_q  <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
-        logic [2:0] queued;
-        queued = 3'(error_queue_q[port]) + 3'(header_error[port]) +
+        logic [2:0] requests;
+        logic [2:0] excesses;
+        requests = 3'(request_queue_q[port]) + 3'(header_error[port]) +
             3'(credit_backward_q[port]);
-        request_error_q[port] <= queued != '0;
-        error_queue_q[port]   <= (queued == '0) ? 2'd0 : 2'(queued - 1'b1);
+        excesses = 3'(excess_queue_q[port]) + 3'(credit_excess[port]) + 3'(refund_excess[port]);
+        request_error_q[port] <= requests != '0;
+        request_queue_q[port] <= (requests == '0) ? 2'd0 : 2'(requests - 1'b1);
+        credit_error_q[port]  <= excesses != '0;
+        excess_queue_q[port]  <= (excesses == '0) ? 2'd0 : 2'(excesses - 1'b1);
       end
     end
   end
 
   assign events.request_error = request_error_q;
+  assign events.credit_error  = credit_error_q;
 
   // ==========================================================================
   // Transmit header fields
