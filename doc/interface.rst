@@ -149,23 +149,27 @@ entry of another slot, and it raises the early or late skew alarm of its port.
 
 Each receive port keeps four entries of one cell, entry t mod 4 for slot t.
 Every entry has a tag (valid, stamp and type) held in registers and a data
-part of eight beats held in RAM. The cycles in the following table apply to
-a cell stamped (f, t) and arriving with offset o. T stands for T(f, t).
+part of eight beats held in RAM. Every RAM pin is driven by a register of the
+port, so a beat is written one cycle after it is checked, and the read
+address is decoded one cycle ahead of the read from the port's own copy of
+the frame timer. The cycles in the following table apply to a cell stamped
+(f, t) and arriving with offset o. T stands for T(f, t).
 
 ================================ ======================================================
 Cycle                            Step
 ================================ ======================================================
 T + 8 + o                        Header checked, tag of entry t mod 4 written
-T + 8 + o + j                    Beat j written to the entry
+T + 9 + o + j                    Beat j written to the entry
+T + 38 + j                       Read address and enable of beat j registered
 T + 39 + j                       Beat j read from the entry, on every port at once
 T + 40                           Tag read: the cell is present if valid with stamp (f, t)
 ================================ ======================================================
 
-A cell that arrives at offset 24 writes its last beat in cycle T + 39, and the
-cell of slot t + 4 that arrives at offset 0 writes its tag in cycle T + 40 and
-its beat j in cycle T + 40 + j. Each beat is therefore read in the cycle
-before it can be overwritten, and the tag is read in the last cycle in which
-it still belongs to slot t. A valid gap seen by cycle T + 39 clears the tag
+A cell that arrives at offset 24 writes beat j in cycle T + 33 + j, six
+cycles before it is read. The cell of slot t + 4 that arrives at offset 0
+writes its tag in cycle T + 40 and its beat j in cycle T + 41 + j. Each beat
+is therefore read two cycles before it can be overwritten, and the tag is
+read in the last cycle in which it still belongs to slot t. A valid gap seen by cycle T + 39 clears the tag
 and so removes the cell. The tag read in cycle T + 40 also clears the tag,
 unless the cell of slot t + 4 writes it in the same cycle. A stamp therefore
 never finds an old tag when its position comes round again after 2^16
@@ -183,8 +187,10 @@ Cycle       Step
 =========== =============================================================
 T + 7 + o   Beat 0 at the receive pins (o from 0 to 24)
 T + 8 + o   Header checked in the receive port, tag written
+T + 9 + o   Beat 0 written to the deskew RAM
 T + 32      Calendar row t read for the crossbar
 T + 34      Crossbar takes row t and grant-ring entry t, forms its modes
+T + 38      Deskew read address registered, every port
 T + 39      Deskew read of beat 0, every port
 T + 40      Tag check, cell present or absent
 T + 41      Cell at the crossbar input
@@ -201,6 +207,13 @@ Beat j follows beat 0 by j cycles at every step, so the whole cell departs in
 cycles T + 48 to T + 55, which are the first eight cycles of slot t + 6. The
 transmit header carries the departure frame and slot, which are (f, t) plus
 six slots.
+
+Every unit decodes its steps from its own copies of the frame timer, one per
+group of four ports, which load the timer's next state and so equal the timer
+in every cycle. A strobe that enables a wide register bank (the crossbar
+take, arrive, decide and beat window, the transmit send decision and the
+calendar port schedule) is decoded one cycle ahead into a register of its
+group, so no timer-derived net spans more than four ports.
 
 5 Receive Port
 ==============

@@ -43,29 +43,54 @@ module eo_calendar_store #(
   // ==========================================================================
   // Slot schedule
   // ==========================================================================
+  // The store decodes its own timer copy, loaded from the timer's next state
+  // and kept apart in synthesis. The port schedule and the crossbar row
+  // address are registered one cycle ahead, so the bank pins see flops
+  // through one AND-OR level. The timer leaves reset at zero.
 
-  logic      xbar_cycle;
-  logic      sched_cycle;
-  logic      free_cycle;
-  logic      last_cycle;
-  position_t timer_position;
-  position_t sched_lead;
-  position_t xbar_position;
-  position_t sched_position;
+  logic      [CYCLE_W-1:0] cycle_q;
+  logic      [ SLOT_W-1:0] slot_q;
+  logic      [FRAME_W-1:0] frame_q;
+  logic      [CYCLE_W-1:0] ahead_cycle;
+  row_addr_t               ahead_row;
+  logic                    xbar_cycle;
+  logic                    sched_cycle;
+  logic                    free_cycle;
+  logic                    last_cycle;
+  row_addr_t               xbar_address;
+  position_t               timer_position;
+  position_t               sched_lead;
+  position_t               xbar_position;
+  position_t               sched_position;
 
-  assign xbar_cycle     = timer.cycle == CYCLE_W'(CAL_XBAR_READ_CYC);
-  assign sched_cycle    = timer.cycle == CYCLE_W'(CAL_SCHED_READ_CYC);
-  assign free_cycle     = !xbar_cycle && !sched_cycle;
-  assign last_cycle     = timer.cycle == CYCLE_W'(LAST_CYCLE);
+  (* keep *)
+  always_ff @(posedge clk) begin
+    cycle_q <= timer.next_cycle;
+    slot_q  <= timer.next_slot;
+    frame_q <= timer.next_frame;
+  end
 
-  assign timer_position = {timer.frame, timer.slot[ROW_ADDR_W-1:0]};
+  assign ahead_cycle = rst_n ? cycle_q + 1'b1 : '0;
+  assign ahead_row   = rst_n ? slot_q[ROW_ADDR_W-1:0] + row_addr_t'(cycle_q == CYCLE_W'(LAST_CYCLE)) : '0;
+
+  always_ff @(posedge clk) begin
+    xbar_cycle   <= ahead_cycle == CYCLE_W'(CAL_XBAR_READ_CYC);
+    sched_cycle  <= ahead_cycle == CYCLE_W'(CAL_SCHED_READ_CYC);
+    free_cycle   <= ahead_cycle != CYCLE_W'(CAL_XBAR_READ_CYC) &&
+        ahead_cycle != CYCLE_W'(CAL_SCHED_READ_CYC);
+    last_cycle   <= ahead_cycle == CYCLE_W'(LAST_CYCLE);
+    xbar_address <= ahead_row - row_addr_t'(XBAR_READ_BEHIND);
+  end
+
+  assign timer_position = {frame_q, slot_q[ROW_ADDR_W-1:0]};
   assign sched_lead     = position_t'(host.grant_lead) + position_t'(SCHED_READ_AHEAD);
   assign xbar_position  = timer_position - position_t'(XBAR_READ_BEHIND);
   assign sched_position = timer_position + sched_lead;
 
-  // Slot and row bits above the frame length stay zero in the proof build
+  // The store reads only its copy, and slot and row bits above the frame
+  // length stay zero in the proof build
   logic unused_row_bits;
-  assign unused_row_bits = ^{timer.slot, spread.row};
+  assign unused_row_bits = ^{timer.cycle, timer.slot, timer.frame, slot_q, spread.row};
 
   // ==========================================================================
   // Switchover control
@@ -295,7 +320,6 @@ module eo_calendar_store #(
   // Banks
   // ==========================================================================
 
-  row_addr_t                        xbar_address;
   row_addr_t                        sched_address;
   row_addr_t                        spread_address;
   row_addr_t                        host_address;
@@ -309,7 +333,6 @@ module eo_calendar_store #(
   logic      [BANKS-1:0][ROW_W-1:0] bank_write_data;
   logic      [BANKS-1:0][ROW_W-1:0] bank_read_data;
 
-  assign xbar_address   = xbar_position[ROW_ADDR_W-1:0];
   assign sched_address  = sched_position[ROW_ADDR_W-1:0];
   assign spread_address = spread.row[ROW_ADDR_W-1:0];
   assign host_address   = host.row[ROW_ADDR_W-1:0];

@@ -35,17 +35,56 @@ module eo_crossbar #(
   localparam logic [CYCLE_W-1:0] DECIDE_CYCLE = ARRIVE_CYCLE + 1'b1;
   localparam logic [CYCLE_W-1:0] OUTPUT_CYCLE = CYCLE_W'(XBAR_TX_CYCLE % CYCLES_PER_SLOT);
 
+  // Outputs served by one timer copy and one set of strobes
+  localparam int OUTPUT_GROUPS = PORTS / TIMER_GROUP_PORTS;
+
   if (PORTS < 4 || GROUPS > 8 || (1 << INDEX_W) != PORTS) begin : g_bad_ports
     $error("eo_crossbar: PORTS must be a power of two from 4 to 64");
   end
 
-  logic take;
-  logic arrive;
-  logic decide;
+  // ==========================================================================
+  // Step strobes
+  // ==========================================================================
+  // Each output group keeps its own timer copy and decodes every strobe one
+  // cycle ahead into a flop, so no strobe net spans the 32 x 256-bit stages.
+  // The copies load the timer's next state and carry keep, because synthesis
+  // would otherwise merge them.
 
-  assign take   = timer.cycle == TAKE_CYCLE;
-  assign arrive = timer.cycle == ARRIVE_CYCLE;
-  assign decide = timer.cycle == DECIDE_CYCLE;
+  logic [OUTPUT_GROUPS-1:0][CYCLE_W-1:0] group_cycle_q;
+  logic [OUTPUT_GROUPS-1:0]              take_q;
+  logic [OUTPUT_GROUPS-1:0]              arrive_q;
+  logic [OUTPUT_GROUPS-1:0]              decide_q;
+  logic [OUTPUT_GROUPS-1:0]              beat_window_q;
+  logic [OUTPUT_GROUPS-1:0]              output_first_q;
+  logic [OUTPUT_GROUPS-1:0]              grant_return_q;
+
+  for (genvar group = 0; group < OUTPUT_GROUPS; group++) begin : g_strobe
+    logic [CYCLE_W-1:0] ahead_cycle;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      group_cycle_q[group] <= timer.next_cycle;
+    end
+
+    // The ring entry of a read returns one cycle later
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) grant_return_q[group] <= 1'b0;
+      else grant_return_q[group] <= ring.read;
+    end
+
+    // The timer leaves reset at zero
+    assign ahead_cycle = rst_n ? group_cycle_q[group] + 1'b1 : '0;
+
+    // Beats only, so the cycles after a short cell carry zero
+    always_ff @(posedge clk) begin
+      take_q[group]         <= ahead_cycle == TAKE_CYCLE;
+      arrive_q[group]       <= ahead_cycle == ARRIVE_CYCLE;
+      decide_q[group]       <= ahead_cycle == DECIDE_CYCLE;
+      beat_window_q[group]  <= int'(CYCLE_W'(ahead_cycle - OUTPUT_CYCLE + 1'b1)) < BEATS;
+      output_first_q[group] <= ahead_cycle == OUTPUT_CYCLE;
+    end
+  end
 
   // ==========================================================================
   // Output modes
@@ -57,7 +96,6 @@ module eo_crossbar #(
   // the cycle whose end loads the row of slot t + 1, and the selects then
   // travel with the cell through the multiplexer levels.
 
-  logic                         grant_return_q;
   logic [PORTS-1:0]             active_q;
   logic [PORTS-1:0]             mode_reserved_q;
   logic [PORTS-1:0]             mode_best_effort_q;
@@ -69,25 +107,24 @@ module eo_crossbar #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grant_return_q     <= 1'b0;
       active_q           <= '0;
       mode_reserved_q    <= '0;
       mode_best_effort_q <= '0;
       refund_due_q       <= '0;
       mode_select_q      <= '0;
     end else begin
-      grant_return_q <= ring.read;
-
-      if (take) begin
-        active_q           <= port_ctrl.tx_active;
-        mode_reserved_q    <= calendar.row_valid ? calendar.reserved : '0;
-        mode_best_effort_q <= '0;
-        refund_due_q       <= '0;
-        mode_select_q      <= calendar.select;
+      for (int output_index = 0; output_index < PORTS; output_index++) begin
+        if (take_q[output_index/TIMER_GROUP_PORTS]) begin
+          active_q[output_index]           <= port_ctrl.tx_active[output_index];
+          mode_reserved_q[output_index]    <= calendar.row_valid && calendar.reserved[output_index];
+          mode_best_effort_q[output_index] <= 1'b0;
+          refund_due_q[output_index]       <= 1'b0;
+          mode_select_q[output_index]      <= calendar.select[output_index];
+        end
       end
 
-      if (grant_return_q) begin
-        for (int output_index = 0; output_index < PORTS; output_index++) begin
+      for (int output_index = 0; output_index < PORTS; output_index++) begin
+        if (grant_return_q[output_index/TIMER_GROUP_PORTS]) begin
           if (ring.grant_valid[output_index]) begin
             if (!mode_reserved_q[output_index] && active_q[output_index]) begin
               mode_best_effort_q[output_index] <= 1'b1;
@@ -165,21 +202,22 @@ module eo_crossbar #(
       missing_q <= '0;
       unused_q  <= '0;
 
-      if (arrive) begin
-        for (int output_index = 0; output_index < PORTS; output_index++) begin
+      for (int output_index = 0; output_index < PORTS; output_index++) begin
+        if (arrive_q[output_index/TIMER_GROUP_PORTS]) begin
           first_select_q[output_index] <= mode_select_q[output_index][FIRST_SELECT_W-1:0];
         end
       end
 
-      if (decide) begin
-        for (int output_index = 0; output_index < PORTS; output_index++) begin
+      for (int output_index = 0; output_index < PORTS; output_index++) begin
+        if (decide_q[output_index/TIMER_GROUP_PORTS]) begin
           forward_q[output_index] <= forward_tdm[output_index] || forward_best_effort[output_index];
           if (forward_tdm[output_index]) kind_q[output_index] <= KIND_TDM;
           else if (forward_best_effort[output_index]) kind_q[output_index] <= KIND_BE;
           else kind_q[output_index] <= KIND_IDLE;
+          missing_q[output_index] <= mode_reserved_q[output_index] && !forward_tdm[output_index];
+          unused_q[output_index] <= (mode_best_effort_q[output_index] &&
+              !forward_best_effort[output_index]) || refund_due_q[output_index];
         end
-        missing_q <= mode_reserved_q & ~forward_tdm;
-        unused_q  <= (mode_best_effort_q & ~forward_best_effort) | refund_due_q;
       end
     end
   end
@@ -194,7 +232,6 @@ module eo_crossbar #(
 
   logic  [PORTS-1:0][GROUPS-1:0][DATA_W-1:0] level1_q;
   logic  [PORTS-1:0][DATA_W-1:0]             level2_q;
-  logic                                      output_first_q;
   kind_e [PORTS-1:0]                         output_kind_q;
 
   always_ff @(posedge clk) begin
@@ -213,10 +250,12 @@ module eo_crossbar #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         group_select_q <= '0;
-      end else if (decide) begin
+      end else begin
         for (int output_index = 0; output_index < PORTS; output_index++) begin
-          group_select_q[output_index] <= GROUP_SELECT_W'(
-              mode_select_q[output_index][INDEX_W-1:FIRST_SELECT_W]);
+          if (decide_q[output_index/TIMER_GROUP_PORTS]) begin
+            group_select_q[output_index] <= GROUP_SELECT_W'(
+                mode_select_q[output_index][INDEX_W-1:FIRST_SELECT_W]);
+          end
         end
       end
     end
@@ -234,33 +273,29 @@ module eo_crossbar #(
     end
   end
 
-  // Beats only, so the cycles after a short cell carry zero
-  logic beat_window;
-  assign beat_window = int'(CYCLE_W'(timer.cycle - OUTPUT_CYCLE + 1'b1)) < BEATS;
-
   always_ff @(posedge clk) begin
     for (int output_index = 0; output_index < PORTS; output_index++) begin
-      level2_q[output_index] <= (forward_q[output_index] && beat_window) ?
-          group_pick[output_index] : '0;
+      level2_q[output_index] <= (forward_q[output_index] &&
+          beat_window_q[output_index/TIMER_GROUP_PORTS]) ? group_pick[output_index] : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      output_first_q <= 1'b0;
-      output_kind_q  <= {PORTS{KIND_IDLE}};
-    end else begin
-      output_first_q <= timer.cycle == OUTPUT_CYCLE - 1'b1;
-      output_kind_q  <= kind_q;
-    end
+    if (!rst_n) output_kind_q <= {PORTS{KIND_IDLE}};
+    else output_kind_q <= kind_q;
   end
 
-  assign switched.first = {PORTS{output_first_q}};
+  for (genvar output_index = 0; output_index < PORTS; output_index++) begin : g_first
+    assign switched.first[output_index] = output_first_q[output_index/TIMER_GROUP_PORTS];
+  end
+
   assign switched.kind  = output_kind_q;
   assign switched.data  = level2_q;
 
-  // Row position beyond the ring index is not needed here
+  // Row position beyond the ring index is not needed here, and the strobes
+  // come from the timer copies
   logic unused_row_position;
-  assign unused_row_position = ^{calendar.frame, calendar.slot[SLOT_W-1:RING_W]};
+  assign unused_row_position = ^{calendar.frame, calendar.slot[SLOT_W-1:RING_W], timer.cycle,
+      timer.slot, timer.frame, timer.next_slot, timer.next_frame};
 
 endmodule

@@ -34,90 +34,18 @@ module eo_csr #(
     output logic                  [          PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_init
 );
   import eo_pkg::*;
+  import eo_csr_pkg::*;
 
   // ==========================================================================
-  // Register map
+  // Sizes and types
   // ==========================================================================
-
-  localparam logic [15:0] ADDR_ID = 16'h0000;
-  localparam logic [15:0] ADDR_CONFIG = 16'h0004;
-  localparam logic [15:0] ADDR_CTRL = 16'h0008;
-  localparam logic [15:0] ADDR_GRANT_LEAD = 16'h000C;
-  localparam logic [15:0] ADDR_STATUS = 16'h0010;
-  localparam logic [15:0] ADDR_TIMER = 16'h0014;
-  localparam logic [15:0] ADDR_FRAME_LOAD = 16'h0018;
-  localparam logic [15:0] ADDR_SWITCH_FRAME = 16'h0020;
-  localparam logic [15:0] ADDR_SWITCH_CTRL = 16'h0024;
-  localparam logic [15:0] ADDR_CAL_STATUS = 16'h0028;
-  localparam logic [15:0] ADDR_CAL_ACCESS = 16'h0030;
-  localparam logic [15:0] ADDR_ENGINE_CTRL = 16'h0060;
-  localparam logic [15:0] ADDR_ENGINE_STATUS = 16'h0064;
-  localparam logic [15:0] ADDR_ENGINE_CYCLES = 16'h0068;
-  localparam logic [15:0] ADDR_PERM_COUNT = 16'h006C;
-  localparam logic [15:0] ADDR_INT_STATUS = 16'h0070;
-  localparam logic [15:0] ADDR_INT_ENABLE = 16'h0074;
-
-  // Windows, by the address bits above the window
-  localparam logic [10:0] PAGE_CAL_DATA = 11'h002;  // 0x0040, 8 words
-  localparam logic [8:0] PAGE_PORT_CTRL = 9'h002;  // 0x0100, 32 words
-  localparam logic [8:0] PAGE_PORT_STATUS = 9'h003;  // 0x0180
-  localparam logic [8:0] PAGE_CREDIT_INIT = 9'h004;  // 0x0200
-  localparam logic [8:0] PAGE_CREDIT_POOL = 9'h005;  // 0x0280
-  localparam logic [3:0] PAGE_DEMAND = 4'h1;  // 0x1000, 1,024 words
-  localparam logic [4:0] PAGE_COUNTER = 5'h04;  // 0x2000, 16 words per port
-
-  localparam logic [31:0] ID_VALUE = 32'h454F_0100;
 
   localparam int COUNTERS = 9;
-  localparam int COUNTER_INDEX_W = 4;
   localparam int ALARMS = 4;
   localparam int INTERRUPTS = 6;
-  localparam int BYTES_PER_WORD = 4;
   localparam int PORT_SELECT_W = $clog2(PORTS);
 
   typedef logic [PORT_SELECT_W-1:0] port_select_t;
-
-  // Field positions
-  localparam int BIT_ENABLE = 0;
-  localparam int BIT_BE_ENABLE = 1;
-  localparam int BIT_ARM = 0;
-  localparam int BIT_DISARM = 1;
-  localparam int BIT_COMMIT_VALID = 2;
-  localparam int BIT_CAL_WRITE = 16;
-  localparam int BIT_CAL_ACTIVE = 17;
-  localparam int BIT_START = 0;
-  localparam int BIT_ABORT = 1;
-  localparam int BIT_RX_EN = 0;
-  localparam int BIT_TX_EN = 1;
-  localparam int BIT_PORT_RESET = 2;
-  localparam int BIT_BE_RESET = 3;
-
-  typedef struct packed {
-    logic id;
-    logic configuration;
-    logic ctrl;
-    logic grant_lead;
-    logic status;
-    logic timer;
-    logic frame_load;
-    logic switch_frame;
-    logic switch_ctrl;
-    logic cal_status;
-    logic cal_access;
-    logic engine_ctrl;
-    logic engine_status;
-    logic engine_cycles;
-    logic perm_count;
-    logic int_status;
-    logic int_enable;
-    logic cal_data;
-    logic port_ctrl;
-    logic port_status;
-    logic credit_init;
-    logic credit_pool;
-    logic demand;
-    logic counter;
-  } address_hit_t;
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -127,14 +55,6 @@ module eo_csr #(
     STATE_COUNTER,
     STATE_RESPOND
   } state_e;
-
-  typedef enum logic [2:0] {
-    ACCESS_LOCAL,
-    ACCESS_CTRL,
-    ACCESS_CAL,
-    ACCESS_DEMAND,
-    ACCESS_COUNTER
-  } access_e;
 
   // ==========================================================================
   // Register state
@@ -191,145 +111,53 @@ module eo_csr #(
   logic         [               31:0]               counter_read_value;
 
   // ==========================================================================
-  // Address decode
+  // Address decode and access decision
   // ==========================================================================
 
-  logic                                             aligned;
-  logic                                             full_strobe;
-  logic         [         PORT_W-1:0]               port_index;
-  port_select_t                                     port_select;
-  logic                                             port_mapped;
-  logic         [         PORT_W-1:0]               demand_input;
-  logic         [         PORT_W-1:0]               demand_output;
-  logic         [         PORT_W-1:0]               counter_port;
-  logic         [COUNTER_INDEX_W-1:0]               counter_index;
-  logic         [                2:0]               cal_data_index;
+  port_select_t                       port_select;
+  logic         [         PORT_W-1:0] demand_input;
+  logic         [         PORT_W-1:0] demand_output;
+  port_select_t                       counter_select;
+  logic         [COUNTER_INDEX_W-1:0] counter_index;
+  logic         [                2:0] cal_data_index;
+  address_hit_t                       hit_q;
+  logic                               access_start;
+  logic                               access_error;
+  access_e                            access_kind;
+  ctrl_op_e                           switch_op;
+  logic                               sw_ctrl_req;
+  logic         [               31:0] local_data;
 
-  address_hit_t                                     hit;
-  address_hit_t                                     hit_q;
-  logic                                             full_strobe_q;
-  logic                                             switch_ctrl_one_hot;
-  logic                                             lead_in_range;
-
-  assign aligned = paddr[1:0] == 2'b00;
-  assign full_strobe = pstrb == 4'hF;
-  assign port_index = paddr[6:2];
-  assign port_select = port_select_t'(port_index);
-  assign port_mapped = (PORT_W + 1)'(port_index) < (PORT_W + 1)'(PORTS);
-  assign demand_input = paddr[11:7];
-  assign demand_output = paddr[6:2];
-  assign counter_port = paddr[10:6];
-  assign counter_index = paddr[5:2];
-  assign cal_data_index = paddr[4:2];
-
-  assign hit.id = paddr == ADDR_ID;
-  assign hit.configuration = paddr == ADDR_CONFIG;
-  assign hit.ctrl = paddr == ADDR_CTRL;
-  assign hit.grant_lead = paddr == ADDR_GRANT_LEAD;
-  assign hit.status = paddr == ADDR_STATUS;
-  assign hit.timer = paddr == ADDR_TIMER;
-  assign hit.frame_load = paddr == ADDR_FRAME_LOAD;
-  assign hit.switch_frame = paddr == ADDR_SWITCH_FRAME;
-  assign hit.switch_ctrl = paddr == ADDR_SWITCH_CTRL;
-  assign hit.cal_status = paddr == ADDR_CAL_STATUS;
-  assign hit.cal_access = paddr == ADDR_CAL_ACCESS;
-  assign hit.engine_ctrl = paddr == ADDR_ENGINE_CTRL;
-  assign hit.engine_status = paddr == ADDR_ENGINE_STATUS;
-  assign hit.engine_cycles = paddr == ADDR_ENGINE_CYCLES;
-  assign hit.perm_count = paddr == ADDR_PERM_COUNT;
-  assign hit.int_status = paddr == ADDR_INT_STATUS;
-  assign hit.int_enable = paddr == ADDR_INT_ENABLE;
-
-  assign hit.cal_data = aligned && paddr[15:5] == PAGE_CAL_DATA;
-  assign hit.port_ctrl = aligned && port_mapped && paddr[15:7] == PAGE_PORT_CTRL;
-  assign hit.port_status = aligned && port_mapped && paddr[15:7] == PAGE_PORT_STATUS;
-  assign hit.credit_init = aligned && port_mapped && paddr[15:7] == PAGE_CREDIT_INIT;
-  assign hit.credit_pool = aligned && port_mapped && paddr[15:7] == PAGE_CREDIT_POOL;
-  assign hit.demand = aligned && paddr[15:12] == PAGE_DEMAND &&
-      (PORT_W + 1)'(demand_input) < (PORT_W + 1)'(PORTS) &&
-      (PORT_W + 1)'(demand_output) < (PORT_W + 1)'(PORTS);
-  assign hit.counter = aligned && paddr[15:11] == PAGE_COUNTER &&
-      (PORT_W + 1)'(counter_port) < (PORT_W + 1)'(PORTS) &&
-      counter_index < COUNTER_INDEX_W'(COUNTERS);
-
-  // Address and write data are valid from the setup cycle, so their decode is
-  // registered there. It is taken in every setup cycle, also while rst_n is
-  // low, so an access whose setup falls in the last reset cycle is decoded.
-  always_ff @(posedge clk) begin
-    if (psel && !penable) begin
-      hit_q <= hit;
-      full_strobe_q <= full_strobe;
-      switch_ctrl_one_hot <= pwdata[2:0] == 3'b001 || pwdata[2:0] == 3'b010 ||
-          pwdata[2:0] == 3'b100;
-      lead_in_range <= pwdata[LEAD_W-1:0] >= LEAD_W'(GRANT_LEAD_MIN) &&
-          pwdata[LEAD_W-1:0] <= LEAD_W'(GRANT_LEAD_MAX);
-    end
-  end
-
-  // ==========================================================================
-  // Access decision
-  // ==========================================================================
-  // Refusals of this block are decided in the first cycle of the access
-  // phase. The calendar store and the engine refuse their own requests through
-  // the error returned with the acknowledge.
-
-  logic            access_start;
-  logic            mapped;
-  logic            read_only;
-  logic            rule_refused;
-  logic            access_error;
-  access_e         access_kind;
-  logic     [31:0] local_data;
-  ctrl_op_e        switch_op;
-  logic            sw_ctrl_req;
+  eo_csr_decode #(
+      .PORTS   (PORTS),
+      .COUNTERS(COUNTERS)
+  ) u_decode (
+      .clk           (clk),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .enable        (enable_q),
+      .be_enable     (be_enable_q),
+      .ring_empty    (ring_empty),
+      .armed         (calendar.armed),
+      .draining      (calendar.draining),
+      .engine_busy   (engine_busy),
+      .hit_q         (hit_q),
+      .port_select   (port_select),
+      .demand_input  (demand_input),
+      .demand_output (demand_output),
+      .counter_select(counter_select),
+      .counter_index (counter_index),
+      .cal_data_index(cal_data_index),
+      .access_error  (access_error),
+      .access_kind   (access_kind),
+      .switch_op     (switch_op)
+  );
 
   assign access_start = rst_n && psel && penable && state_q == STATE_IDLE;
-
-  always_comb begin
-    mapped       = 1'b1;
-    read_only    = 1'b0;
-    rule_refused = 1'b0;
-    access_kind  = ACCESS_LOCAL;
-    switch_op    = CTRL_SWITCH_FRAME;
-
-    if (hit_q.id || hit_q.configuration || hit_q.status || hit_q.timer || hit_q.cal_status ||
-        hit_q.engine_status || hit_q.engine_cycles || hit_q.perm_count || hit_q.credit_pool) begin
-      read_only = 1'b1;
-    end else if (hit_q.grant_lead) begin
-      rule_refused = !lead_in_range || be_enable_q || !ring_empty || calendar.armed ||
-          calendar.draining;
-    end else if (hit_q.frame_load) begin
-      rule_refused = enable_q || calendar.armed || calendar.draining;
-    end else if (hit_q.switch_frame) begin
-      if (pwrite) access_kind = ACCESS_CTRL;
-    end else if (hit_q.switch_ctrl) begin
-      rule_refused = !switch_ctrl_one_hot || (pwdata[BIT_COMMIT_VALID] && engine_busy);
-      access_kind  = pwrite ? ACCESS_CTRL : ACCESS_LOCAL;
-      if (pwdata[BIT_ARM]) switch_op = CTRL_ARM;
-      else if (pwdata[BIT_DISARM]) switch_op = CTRL_DISARM;
-      else switch_op = CTRL_COMMIT_VALID;
-    end else if (hit_q.cal_access) begin
-      // An engine that has finished but whose shadow commit is still on its
-      // way counts as busy, to avoid a row write landing under the commit.
-      rule_refused = pwdata[BIT_CAL_WRITE] && engine_busy;
-      if (pwrite) access_kind = ACCESS_CAL;
-    end else if (hit_q.engine_ctrl) begin
-      rule_refused = pwdata[BIT_START] && (engine_busy || calendar.armed || calendar.draining);
-    end else if (hit_q.demand) begin
-      rule_refused = engine_busy;
-      access_kind  = ACCESS_DEMAND;
-    end else if (hit_q.counter) begin
-      if (!pwrite) access_kind = ACCESS_COUNTER;
-    end else if (hit_q.credit_init) begin
-      rule_refused = be_enable_q || !ring_empty;
-    end else if (!(hit_q.ctrl || hit_q.int_status || hit_q.int_enable || hit_q.cal_data ||
-                   hit_q.port_ctrl || hit_q.port_status)) begin
-      mapped = 1'b0;
-    end
-  end
-
-  assign access_error = !mapped || (pwrite && (!full_strobe_q || read_only || rule_refused));
-
   assign sw_ctrl_req  = access_start && !access_error && access_kind == ACCESS_CTRL;
 
   // ==========================================================================
@@ -738,12 +566,12 @@ module eo_csr #(
       .rst_n      (rst_n),
       .event_pulse(counter_events),
       .read_start (access_start && !access_error && access_kind == ACCESS_COUNTER),
-      .read_port  (port_select_t'(counter_port)),
+      .read_port  (counter_select),
       .read_index (counter_index),
       .read_done  (counter_read_done),
       .read_value (counter_read_value),
       .clear      (commit && hit_q.counter),
-      .clear_port (port_select_t'(counter_port)),
+      .clear_port (counter_select),
       .clear_index(counter_index)
   );
 
@@ -753,7 +581,9 @@ module eo_csr #(
 
   logic unused;
   // verilator lint_off UNUSEDSIGNAL
-  assign unused = ^{pprot, timer.cycle};  // pprot is ignored, cycle not reported
+  // pprot is ignored, the cycle is not reported, and some hits only steer the
+  // access decision
+  assign unused = ^{pprot, timer.cycle, hit_q.switch_ctrl, hit_q.cal_access, hit_q.demand};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -72,6 +72,9 @@ package eo_pkg;
   // Crossbar reads the row of slot t in timer slot t + XBAR_READ_BEHIND
   localparam int XBAR_READ_BEHIND   = 4;
 
+  // Ports served by one local copy of the frame timer
+  localparam int TIMER_GROUP_PORTS  = 4;
+
   // ==========================================================================
   // Cell header
   // ==========================================================================
@@ -144,6 +147,9 @@ package eo_pkg;
   // Polynomial 0x1021, initial value 0xFFFF, no reflection, no final XOR, over
   // header bytes 0 to 13 taken most significant byte first.
 
+  localparam int CRC_DATA_W = HEADER_W - CRC_W;
+
+  // Bit-serial reference, used only to build the tap matrix and in checkers
   function automatic logic [CRC_W-1:0] crc16_header(
       input logic [HEADER_W-1:0] header);
     logic [CRC_W-1:0] crc;
@@ -153,6 +159,33 @@ package eo_pkg;
       feedback = crc[15] ^ header[bit_index];
       crc      = {crc[14:0], 1'b0};
       if (feedback) crc = crc ^ 16'h1021;
+    end
+    return crc;
+  endfunction
+
+  // Tap matrix
+  function automatic logic [CRC_W-1:0][CRC_DATA_W-1:0] crc16_taps();
+    logic [CRC_W-1:0][CRC_DATA_W-1:0] taps;
+    logic [CRC_W-1:0]                 remainder;
+    for (int data_bit = 0; data_bit < CRC_DATA_W; data_bit++) begin
+      remainder = crc16_header(HEADER_W'(1) << (data_bit + CRC_W)) ^ crc16_header('0);
+      for (int remainder_bit = 0; remainder_bit < CRC_W; remainder_bit++) begin
+        taps[remainder_bit][data_bit] = remainder[remainder_bit];
+      end
+    end
+    return taps;
+  endfunction
+
+  localparam logic [CRC_W-1:0]                 CRC_OF_ZERO = crc16_header('0);
+  localparam logic [CRC_W-1:0][CRC_DATA_W-1:0] CRC_TAPS    = crc16_taps();
+
+  // Logic form over header bytes 0 to 13. Each remainder bit is one XOR over fixed taps, which maps to a
+  // balanced tree. The serial loop above maps to a chain about 30 gates deep.
+  function automatic logic [CRC_W-1:0] crc16_parallel(
+      input logic [CRC_DATA_W-1:0] header_bytes);
+    logic [CRC_W-1:0] crc;
+    for (int remainder_bit = 0; remainder_bit < CRC_W; remainder_bit++) begin
+      crc[remainder_bit] = ^(header_bytes & CRC_TAPS[remainder_bit]) ^ CRC_OF_ZERO[remainder_bit];
     end
     return crc;
   endfunction

@@ -21,6 +21,36 @@ module eo_rx_bank #(
   import eo_pkg::*;
 
   localparam int SLOT_BITS = $clog2(SLOTS);
+  localparam int GROUPS = (PORTS + TIMER_GROUP_PORTS - 1) / TIMER_GROUP_PORTS;
+
+  // ==========================================================================
+  // Timer copies
+  // ==========================================================================
+  // Every group of ports decodes its own copy, so no timer net runs across
+  // the bank. The copies load the timer's next state, which holds zero through
+  // reset, and keep stops synthesis merging them back into one.
+
+  logic [GROUPS-1:0][  CYCLE_W-1:0] cycle_q;
+  logic [GROUPS-1:0][SLOT_BITS-1:0] slot_q;
+  logic [GROUPS-1:0][  FRAME_W-1:0] frame_q;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_timer
+    (* keep *)
+    always_ff @(posedge clk) begin
+      cycle_q[group] <= timer.next_cycle;
+      slot_q[group]  <= timer.next_slot[SLOT_BITS-1:0];
+      frame_q[group] <= timer.next_frame;
+    end
+  end
+
+  // Ports read only the copies, and slot bits above the frame length stay
+  // zero in the proof build
+  logic unused_timer;
+  assign unused_timer = ^{timer.cycle, timer.slot, timer.frame, timer.next_slot};
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     eo_rx_port #(
@@ -32,9 +62,9 @@ module eo_rx_bank #(
         .rx_valid        (rx_valid[port]),
         .rx_data         (rx_data[port]),
         .rx_active       (port_ctrl.rx_active[port]),
-        .timer_cycle     (timer.cycle),
-        .timer_slot      (timer.slot[SLOT_BITS-1:0]),
-        .timer_frame     (timer.frame),
+        .timer_cycle     (cycle_q[port/TIMER_GROUP_PORTS]),
+        .timer_slot      (slot_q[port/TIMER_GROUP_PORTS]),
+        .timer_frame     (frame_q[port/TIMER_GROUP_PORTS]),
         .cell_first      (cells.first[port]),
         .cell_present    (cells.present[port]),
         .cell_type       (cells.cell_type[port]),

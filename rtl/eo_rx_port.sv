@@ -95,33 +95,9 @@ module eo_rx_port #(
   // Header fields and CRC
   // ==========================================================================
 
-  // The CRC is built as one XOR over fixed taps per remainder bit, which
-  // synthesizes to a balanced tree. Synthesis keeps the serial package
-  // function as an XOR chain nearly 30 gates deep, too slow for this cycle.
-
-  localparam int CRC_DATA_W = HEADER_W - CRC_W;
-  localparam logic [CRC_W-1:0] CRC_OF_ZERO = crc16_header('0);
-
-  function automatic logic [CRC_W-1:0][CRC_DATA_W-1:0] crc_taps();
-    logic [CRC_W-1:0][CRC_DATA_W-1:0] taps;
-    for (int data_bit = 0; data_bit < CRC_DATA_W; data_bit++) begin
-      logic [CRC_W-1:0] remainder;
-      remainder = crc16_header(HEADER_W'(1) << (data_bit + CRC_W)) ^ CRC_OF_ZERO;
-      for (int remainder_bit = 0; remainder_bit < CRC_W; remainder_bit++) begin
-        taps[remainder_bit][data_bit] = remainder[remainder_bit];
-      end
-    end
-    return taps;
-  endfunction
-
-  localparam logic [CRC_W-1:0][CRC_DATA_W-1:0] CRC_TAPS = crc_taps();
-
   logic [CRC_W-1:0] header_crc;
 
-  for (genvar remainder_bit = 0; remainder_bit < CRC_W; remainder_bit++) begin : g_crc
-    assign header_crc[remainder_bit] =
-        ^(rx_data_q[DATA_W-1-:CRC_DATA_W] & CRC_TAPS[remainder_bit]) ^ CRC_OF_ZERO[remainder_bit];
-  end
+  assign header_crc = crc16_parallel(rx_data_q[DATA_W-1-:CRC_DATA_W]);
 
   // verilator lint_off UNUSEDSIGNAL
   header_t                  header;  // tag and lead are carried in the stored beat only
@@ -304,32 +280,60 @@ module eo_rx_port #(
   // ==========================================================================
   // Deskew RAM
   // ==========================================================================
+  // Every macro pin is driven by a flop of this port. Writes are registered
+  // one cycle after the header check, which leaves six cycles before the read
+  // of the same beat. Reads are decoded one cycle ahead from the timer copy.
 
   logic                  ram_write;
   logic [RAM_ADDR_W-1:0] ram_write_address;
-  logic                  ram_read;
-  logic [RAM_ADDR_W-1:0] ram_read_address;
-  logic [    DATA_W-1:0] ram_read_data;
-  logic [    BEAT_W-1:0] read_beat;
-  logic [   ENTRY_W-1:0] read_entry;
+  logic                  ram_write_q;
+  logic [RAM_ADDR_W-1:0] ram_write_address_q;
+  logic [    DATA_W-1:0] ram_write_data_q;
 
   assign ram_write = cell_write || beat_write;
   assign ram_write_address = cell_write ? {stamp_entry, BEAT_W'(0)} : {write_entry_q, write_beat_q};
 
-  // Beats after the first are read in the slot after the one that read beat 0
-  assign read_beat = timer_cycle - CYCLE_W'(READ_CYCLE);
-  assign read_entry = timer_slot[ENTRY_W-1:0] - ENTRY_W'(timer_cycle < CYCLE_W'(READ_CYCLE));
-  assign ram_read = {1'b0, read_beat} < (BEAT_W + 1)'(BEATS);
-  assign ram_read_address = {read_entry, read_beat};
+  always_ff @(posedge clk) begin
+    if (!rst_n) ram_write_q <= 1'b0;
+    else ram_write_q <= ram_write;
+  end
+
+  always_ff @(posedge clk) begin
+    ram_write_address_q <= ram_write_address;
+    ram_write_data_q    <= rx_data_q;
+  end
+
+  // Read schedule
+  // Beats after the first are read in the slot after the one that read beat 0.
+  // The timer leaves reset at zero, so the look-ahead is zero during reset.
+  logic                  ahead_slot;
+  logic [   CYCLE_W-1:0] ahead_cycle;
+  logic [   ENTRY_W-1:0] ahead_entry;
+  logic [    BEAT_W-1:0] read_beat;
+  logic [   ENTRY_W-1:0] read_entry;
+  logic                  ram_read;
+  logic [RAM_ADDR_W-1:0] ram_read_address;
+  logic [    DATA_W-1:0] ram_read_data;
+
+  assign ahead_slot  = timer_cycle == CYCLE_W'(CYCLES_PER_SLOT - 1);
+  assign ahead_cycle = rst_n ? timer_cycle + 1'b1 : '0;
+  assign ahead_entry = rst_n ? timer_slot[ENTRY_W-1:0] + ENTRY_W'(ahead_slot) : '0;
+  assign read_beat = ahead_cycle - CYCLE_W'(READ_CYCLE);
+  assign read_entry = ahead_entry - ENTRY_W'(ahead_cycle < CYCLE_W'(READ_CYCLE));
+
+  always_ff @(posedge clk) begin
+    ram_read         <= {1'b0, read_beat} < (BEAT_W + 1)'(BEATS);
+    ram_read_address <= {read_entry, read_beat};
+  end
 
   eo_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
       .WIDTH(DATA_W)
   ) u_ram (
       .clk          (clk),
-      .write_enable (ram_write),
-      .write_address(ram_write_address),
-      .write_data   (rx_data_q),
+      .write_enable (ram_write_q),
+      .write_address(ram_write_address_q),
+      .write_data   (ram_write_data_q),
       .read_enable  (ram_read),
       .read_address (ram_read_address),
       .read_data    (ram_read_data)

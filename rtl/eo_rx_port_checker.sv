@@ -37,6 +37,8 @@ module eo_rx_port_checker #(
     input logic [eo_pkg::DESKEW_CELLS-1:0][eo_pkg::TYPE_W-1:0] tag_type_q,
     input logic                                                ram_write,
     input logic [          RAM_ADDR_W-1:0]                     ram_write_address,
+    input logic                                                ram_write_q,
+    input logic [          RAM_ADDR_W-1:0]                     ram_write_address_q,
     input logic                                                ram_read,
     input logic [          RAM_ADDR_W-1:0]                     ram_read_address,
 
@@ -398,7 +400,7 @@ module eo_rx_port_checker #(
 
   a_no_read_write_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(ram_write && ram_read && ram_write_address == ram_read_address));
+      !(ram_write_q && ram_read && ram_write_address_q == ram_read_address));
 
   // ==========================================================================
   // Cell output
@@ -510,6 +512,8 @@ bind eo_rx_port eo_rx_port_checker #(
     .tag_type_q       (tag_type_q),
     .ram_write        (ram_write),
     .ram_write_address(ram_write_address),
+    .ram_write_q      (ram_write_q),
+    .ram_write_address_q(ram_write_address_q),
     .ram_read         (ram_read),
     .ram_read_address (ram_read_address),
     .cell_first       (cell_first),

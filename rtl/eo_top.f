@@ -1,5 +1,6 @@
 rtl/eo_pkg.sv
 rtl/eo_spread_pkg.sv
+rtl/eo_csr_pkg.sv
 rtl/eo_timer_if.sv
 rtl/eo_port_ctrl_if.sv
 rtl/eo_event_if.sv
@@ -31,6 +32,7 @@ rtl/eo_slot_spreader.sv
 rtl/eo_schedule_unit.sv
 rtl/eo_counters.sv
 rtl/eo_interrupts.sv
+rtl/eo_csr_decode.sv
 rtl/eo_csr.sv
 rtl/eo_top.sv
 rtl/eo_top_checker.sv

@@ -151,7 +151,7 @@ module eo_tx_port #(
 
   always_comb begin
     header_crc     = header1_q;
-    header_crc.crc = crc16_header(header1_q);
+    header_crc.crc = crc16_parallel(header1_q[HEADER_W-1-:CRC_DATA_W]);
   end
 
   always_ff @(posedge clk) begin
@@ -168,30 +168,39 @@ module eo_tx_port #(
   // Transmit valid and pins
   // ==========================================================================
   // The slot's send decision is tx_active in the last cycle before the slot.
-  // The pin register loads one cycle ahead, so beat 0 takes it directly.
+  // The pin register loads one cycle ahead, so beat 0 takes it directly. The
+  // cycle decode is registered one cycle ahead as well, and only tx_active
+  // reaches the pin register through logic.
 
-  logic send_slot_q;
-  logic send_beat;
-  logic tx_valid_q;
+  logic              send_slot_q;
+  logic              send_slot_d;
+  logic              send_last_q;
+  logic              send_hold_q;
+  logic              send_beat;
+  logic [CYCLE_W-1:0] ahead_cycle;
+  logic              tx_valid_q;
   logic [DATA_W-1:0] tx_data_q;
-  logic sent_data_q;
-  logic sent_idle_q;
+  logic              sent_data_q;
+  logic              sent_idle_q;
 
-  always_comb begin
-    if (timer_cycle == LAST_CYCLE) send_beat = tx_active;
-    else send_beat = send_slot_q && int'(timer_cycle) < BEATS - 1;
-  end
+  assign ahead_cycle = timer_cycle + 1'b1;
+  assign send_slot_d = (timer_cycle == LAST_CYCLE) ? tx_active : send_slot_q;
+  assign send_beat   = send_last_q ? tx_active : send_hold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       send_slot_q        <= 1'b0;
+      send_last_q        <= 1'b0;
+      send_hold_q        <= 1'b0;
       tx_valid_q         <= 1'b0;
       tx_data_q          <= '0;
       sent_data_q        <= 1'b0;
       sent_idle_q        <= 1'b0;
       sent_best_effort_q <= '0;
     end else begin
-      if (timer_cycle == LAST_CYCLE) send_slot_q <= tx_active;
+      send_slot_q <= send_slot_d;
+      send_last_q <= ahead_cycle == LAST_CYCLE;
+      send_hold_q <= send_slot_d && int'(ahead_cycle) < BEATS - 1;
       tx_valid_q  <= send_beat;
       tx_data_q   <= send_beat ? beat3_q : '0;
       sent_data_q <= send_beat && first3_q && kind3_q != KIND_IDLE;

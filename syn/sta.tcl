@@ -15,7 +15,9 @@ read_verilog $out/eo_top_netlist.v
 link_design eo_top
 read_sdc syn/eo_top.sdc
 
-report_checks -path_delay max -group_path_count 5 -format full_clock_expanded > $out/timing.txt
+# Ten worst endpoints as a list, then each of their paths in full
+report_checks -path_delay max -group_path_count 10 -format end > $out/timing.txt
+report_checks -path_delay max -group_path_count 10 -format full_clock_expanded >> $out/timing.txt
 report_wns >> $out/timing.txt
 report_tns >> $out/timing.txt
 exit
