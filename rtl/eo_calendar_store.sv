@@ -51,6 +51,7 @@ module eo_calendar_store #(
   logic      [CYCLE_W-1:0] cycle_q;
   logic      [ SLOT_W-1:0] slot_q;
   logic      [FRAME_W-1:0] frame_q;
+  logic                    slot_end;
   logic      [CYCLE_W-1:0] ahead_cycle;
   row_addr_t               ahead_row;
   logic                    xbar_cycle;
@@ -70,17 +71,18 @@ module eo_calendar_store #(
     frame_q <= timer.next_frame;
   end
 
+  assign slot_end    = cycle_q == CYCLE_W'(LAST_CYCLE);
   assign ahead_cycle = rst_n ? cycle_q + 1'b1 : '0;
-  assign ahead_row   = rst_n ? slot_q[ROW_ADDR_W-1:0] + row_addr_t'(cycle_q == CYCLE_W'(LAST_CYCLE)) : '0;
+  assign ahead_row   = rst_n ? slot_q[ROW_ADDR_W-1:0] + row_addr_t'(slot_end) : '0;
 
   always_ff @(posedge clk) begin
     xbar_cycle   <= ahead_cycle == CYCLE_W'(CAL_XBAR_READ_CYC);
     sched_cycle  <= ahead_cycle == CYCLE_W'(CAL_SCHED_READ_CYC);
-    free_cycle   <= ahead_cycle != CYCLE_W'(CAL_XBAR_READ_CYC) &&
-        ahead_cycle != CYCLE_W'(CAL_SCHED_READ_CYC);
     last_cycle   <= ahead_cycle == CYCLE_W'(LAST_CYCLE);
     xbar_address <= ahead_row - row_addr_t'(XBAR_READ_BEHIND);
   end
+
+  assign free_cycle     = !xbar_cycle && !sched_cycle;
 
   assign timer_position = {frame_q, slot_q[ROW_ADDR_W-1:0]};
   assign sched_lead     = position_t'(host.grant_lead) + position_t'(SCHED_READ_AHEAD);

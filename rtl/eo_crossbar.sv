@@ -289,8 +289,8 @@ module eo_crossbar #(
     assign switched.first[output_index] = output_first_q[output_index/TIMER_GROUP_PORTS];
   end
 
-  assign switched.kind  = output_kind_q;
-  assign switched.data  = level2_q;
+  assign switched.kind = output_kind_q;
+  assign switched.data = level2_q;
 
   // Row position beyond the ring index is not needed here, and the strobes
   // come from the timer copies

@@ -114,19 +114,19 @@ module eo_csr #(
   // Address decode and access decision
   // ==========================================================================
 
-  port_select_t                       port_select;
-  logic         [         PORT_W-1:0] demand_input;
-  logic         [         PORT_W-1:0] demand_output;
-  port_select_t                       counter_select;
-  logic         [COUNTER_INDEX_W-1:0] counter_index;
-  logic         [                2:0] cal_data_index;
-  address_hit_t                       hit_q;
-  logic                               access_start;
-  logic                               access_error;
-  access_e                            access_kind;
-  ctrl_op_e                           switch_op;
-  logic                               sw_ctrl_req;
-  logic         [               31:0] local_data;
+  port_select_t                                     port_select;
+  logic         [         PORT_W-1:0]               demand_input;
+  logic         [         PORT_W-1:0]               demand_output;
+  port_select_t                                     counter_select;
+  logic         [COUNTER_INDEX_W-1:0]               counter_index;
+  logic         [                2:0]               cal_data_index;
+  address_hit_t                                     hit_q;
+  logic                                             access_start;
+  logic                                             access_error;
+  access_e                                          access_kind;
+  ctrl_op_e                                         switch_op;
+  logic                                             sw_ctrl_req;
+  logic         [               31:0]               local_data;
 
   eo_csr_decode #(
       .PORTS   (PORTS),

@@ -35,9 +35,9 @@ module eo_csr_decode #(
     output logic                     [                            2:0] cal_data_index,
 
     // Decision for the first access cycle
-    output logic                 access_error,
-    output eo_csr_pkg::access_e  access_kind,
-    output eo_pkg::ctrl_op_e     switch_op
+    output logic                access_error,
+    output eo_csr_pkg::access_e access_kind,
+    output eo_pkg::ctrl_op_e    switch_op
 );
   import eo_pkg::*;
   import eo_csr_pkg::*;
@@ -46,15 +46,15 @@ module eo_csr_decode #(
   // Address decode
   // ==========================================================================
 
-  logic                aligned;
-  logic                full_strobe;
-  logic [PORT_W-1:0]   port_index;
-  logic                port_mapped;
-  logic [PORT_W-1:0]   counter_port;
-  address_hit_t        hit;
-  logic                full_strobe_q;
-  logic                switch_ctrl_one_hot;
-  logic                lead_in_range;
+  logic                      aligned;
+  logic                      full_strobe;
+  logic         [PORT_W-1:0] port_index;
+  logic                      port_mapped;
+  logic         [PORT_W-1:0] counter_port;
+  address_hit_t              hit;
+  logic                      full_strobe_q;
+  logic                      switch_ctrl_one_hot;
+  logic                      lead_in_range;
 
   assign aligned = paddr[1:0] == 2'b00;
   assign full_strobe = pstrb == 4'hF;

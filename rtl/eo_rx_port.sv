@@ -318,8 +318,8 @@ module eo_rx_port #(
   assign ahead_slot  = timer_cycle == CYCLE_W'(CYCLES_PER_SLOT - 1);
   assign ahead_cycle = rst_n ? timer_cycle + 1'b1 : '0;
   assign ahead_entry = rst_n ? timer_slot[ENTRY_W-1:0] + ENTRY_W'(ahead_slot) : '0;
-  assign read_beat = ahead_cycle - CYCLE_W'(READ_CYCLE);
-  assign read_entry = ahead_entry - ENTRY_W'(ahead_cycle < CYCLE_W'(READ_CYCLE));
+  assign read_beat   = ahead_cycle - CYCLE_W'(READ_CYCLE);
+  assign read_entry  = ahead_entry - ENTRY_W'(ahead_cycle < CYCLE_W'(READ_CYCLE));
 
   always_ff @(posedge clk) begin
     ram_read         <= {1'b0, read_beat} < (BEAT_W + 1)'(BEATS);

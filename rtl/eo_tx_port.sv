@@ -172,16 +172,16 @@ module eo_tx_port #(
   // cycle decode is registered one cycle ahead as well, and only tx_active
   // reaches the pin register through logic.
 
-  logic              send_slot_q;
-  logic              send_slot_d;
-  logic              send_last_q;
-  logic              send_hold_q;
-  logic              send_beat;
+  logic               send_slot_q;
+  logic               send_slot_d;
+  logic               send_last_q;
+  logic               send_hold_q;
+  logic               send_beat;
   logic [CYCLE_W-1:0] ahead_cycle;
-  logic              tx_valid_q;
-  logic [DATA_W-1:0] tx_data_q;
-  logic              sent_data_q;
-  logic              sent_idle_q;
+  logic               tx_valid_q;
+  logic [ DATA_W-1:0] tx_data_q;
+  logic               sent_data_q;
+  logic               sent_idle_q;
 
   assign ahead_cycle = timer_cycle + 1'b1;
   assign send_slot_d = (timer_cycle == LAST_CYCLE) ? tx_active : send_slot_q;
