@@ -429,18 +429,19 @@ module eo_calendar_store #(
   // Scheduler port
   // ==========================================================================
 
-  logic                    sched_read_q;
-  logic                    sched_bank_q;
-  logic                    sched_open_q;
-  logic                    sched_control_q;
-  position_t               sched_position_q;
-  logic                    sched_valid_q;
-  cal_row_t                sched_row;
+  logic                                sched_read_q;
+  logic                                sched_bank_q;
+  logic                                sched_open_q;
+  logic                                sched_control_q;
+  position_t                           sched_position_q;
+  logic                                sched_valid_q;
+  cal_row_t                            sched_row;
 
-  logic      [FRAME_W-1:0] sched_frame_q;
-  logic      [ SLOT_W-1:0] sched_slot_q;
-  logic                    sched_row_control_q;
-  logic      [  PORTS-1:0] sched_reserved_q;
+  logic      [FRAME_W-1:0]             sched_frame_q;
+  logic      [ SLOT_W-1:0]             sched_slot_q;
+  logic                                sched_row_control_q;
+  logic      [  PORTS-1:0]             sched_reserved_q;
+  logic      [  PORTS-1:0][PORT_W-1:0] sched_select_q;
 
   assign sched_row = bank_read_data[sched_bank_q];
 
@@ -468,6 +469,7 @@ module eo_calendar_store #(
       sched_row_control_q <= sched_control_q;
       for (int port = 0; port < PORTS; port++) begin
         sched_reserved_q[port] <= sched_open_q && !sched_control_q && sched_row[port].reserved;
+        sched_select_q[port]   <= sched_row[port].select;
       end
     end
   end
@@ -477,5 +479,6 @@ module eo_calendar_store #(
   assign sched.slot      = sched_slot_q;
   assign sched.control   = sched_row_control_q;
   assign sched.reserved  = sched_reserved_q;
+  assign sched.select    = sched_select_q;
 
 endmodule

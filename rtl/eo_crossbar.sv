@@ -4,7 +4,8 @@
 
 module eo_crossbar #(
     parameter int PORTS = eo_pkg::NUM_PORTS,
-    parameter int BEATS = eo_pkg::BEATS_PER_CELL
+    parameter int BEATS = eo_pkg::BEATS_PER_CELL,
+    parameter int SLOTS = eo_pkg::SLOTS_PER_FRAME
 ) (
     input logic clk,
     input logic rst_n,
@@ -86,6 +87,10 @@ module eo_crossbar #(
     end
   end
 
+  // Strobes come from the copies only
+  logic unused_timer;
+  assign unused_timer = ^{timer.cycle, timer.slot, timer.frame, timer.next_slot, timer.next_frame};
+
   // ==========================================================================
   // Output modes
   // ==========================================================================
@@ -103,7 +108,7 @@ module eo_crossbar #(
   logic [PORTS-1:0][PORT_W-1:0] mode_select_q;
 
   assign ring.read  = calendar.row_valid;
-  assign ring.index = calendar.slot[RING_W-1:0];
+  assign ring.index = RING_W'({calendar.frame, calendar.slot[$clog2(SLOTS)-1:0]});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -292,10 +297,8 @@ module eo_crossbar #(
   assign switched.kind = output_kind_q;
   assign switched.data = level2_q;
 
-  // Row position beyond the ring index is not needed here, and the strobes
-  // come from the timer copies
+  // Row position beyond the ring index is not needed here
   logic unused_row_position;
-  assign unused_row_position = ^{calendar.frame, calendar.slot[SLOT_W-1:RING_W], timer.cycle,
-      timer.slot, timer.frame, timer.next_slot, timer.next_frame};
+  assign unused_row_position = ^{calendar.frame, calendar.slot};
 
 endmodule

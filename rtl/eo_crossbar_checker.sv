@@ -4,7 +4,8 @@
 
 module eo_crossbar_checker #(
     parameter int PORTS = eo_pkg::NUM_PORTS,
-    parameter int BEATS = eo_pkg::BEATS_PER_CELL
+    parameter int BEATS = eo_pkg::BEATS_PER_CELL,
+    parameter int SLOTS = eo_pkg::SLOTS_PER_FRAME
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,7 @@ module eo_crossbar_checker #(
 
     // Calendar row and grant ring
     input logic                                          row_valid,
+    input logic [eo_pkg::FRAME_W-1:0]                    row_frame,
     input logic [eo_pkg::SLOT_W-1:0]                     row_slot,
     input logic [         PORTS-1:0][eo_pkg::PORT_W-1:0] row_select,
     input logic [         PORTS-1:0]                     row_reserved,
@@ -203,7 +205,7 @@ module eo_crossbar_checker #(
 
   a_ring_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_read |-> timer_cycle == TAKE_CYCLE && ring_index == row_slot[RING_W-1:0])
+      ring_read |-> timer_cycle == TAKE_CYCLE && ring_index == RING_W'({row_frame, row_slot[$clog2(SLOTS)-1:0]}))
   else $error("grant ring read at the wrong cycle or index");
 
   a_cell_first_cycle :
@@ -321,7 +323,8 @@ endmodule
 `ifndef SYNTHESIS
 bind eo_crossbar eo_crossbar_checker #(
     .PORTS(PORTS),
-    .BEATS(BEATS)
+    .BEATS(BEATS),
+    .SLOTS(SLOTS)
 ) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -329,6 +332,7 @@ bind eo_crossbar eo_crossbar_checker #(
     .timer_slot      (timer.slot),
     .tx_active       (port_ctrl.tx_active),
     .row_valid       (calendar.row_valid),
+    .row_frame       (calendar.frame),
     .row_slot        (calendar.slot),
     .row_select      (calendar.select),
     .row_reserved    (calendar.reserved),

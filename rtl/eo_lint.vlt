@@ -8,9 +8,11 @@
 // build uses all of them
 lint_off -rule UNUSEDPARAM -file "*rtl/eo_pkg.sv"
 
-// Receive headers, best-effort resets, the best-effort enable, the grant lead
-// and the credit settings feed the credit scheduler, which this build lacks
+// Receive headers, the scheduler row selects, best-effort resets, the
+// best-effort enable, the grant lead and the credit settings feed the credit
+// scheduler, which this build lacks
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_rx_hdr_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_cal_sched_if.sv" -match "*select*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_port_ctrl_if.sv" -match "*be_reset*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_port_ctrl_if.sv" -match "*be_enable*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_port_ctrl_if.sv" -match "*grant_lead*"
