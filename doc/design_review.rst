@@ -7,7 +7,8 @@ Euphonia-OTN Design Review Record
 
 The architecture was reviewed against the requirements before design work,
 and a second set of cases (SR) was worked through it later. The proofs at
-proof size found two more faults in the design (FP). Every finding below is
+proof size found two more faults in the design (FP). The design of the credit
+scheduler and its unit testbench found three faults in its plan (CS). Every finding below is
 a concrete case that broke the plan or the design. The fix is now part of the
 specification, and the last column names the test or run that covers it.
 Test names are cases of ``make test`` unless stated otherwise.
@@ -64,4 +65,12 @@ FP-1  Arm whose boundary lies exactly half the position    Low      Arm window t
       range ahead is refused as passed                              the range to (F + 1, 0)                        (``calendar``)
 FP-2  A deskew tag left valid matches its stamp again      High     The tag check in cycle T + 40 consumes the     ``a_check_consumes_tag``
       after 2^16 frames and replays an old cell                     tag                                            in every case
+CS-1  Scheduler row carries only the reserved outputs,     High     Row to the scheduler carries the selects, and  Checker ``a_grant_free`` in
+      so an input reserved by the row can be granted                an input is reserved when a reserved output    every case, ``make sched-test``
+                                                                    selects it
+CS-2  Grant of slot t added after a best-effort reset      High     A BE_RESET used for slot t + 1 but not slot t  ``make sched-test`` (random
+      and baseline in the next window leaves 65,535                 leaves the counts of the grants of slot t      runs)
+      cells outstanding                                             unincremented
+CS-3  Header lead check and pool clamp meet the grants     Medium   Grants of slot t applied in c(t + 1), after    ``make sched-test``
+      of a slot in no fixed order                                   every other update of that window
 ===== ==================================================== ======== ============================================== ===============================
