@@ -8,8 +8,8 @@ Euphonia-OTN Design Review Record
 The architecture was reviewed against the requirements before design work,
 and a second set of cases (SR) was worked through it later. The proofs at
 proof size found two more faults in the design (FP). The design of the credit
-scheduler and its unit testbench found three faults in its plan (CS). Every finding below is
-a concrete case that broke the plan or the design. The fix is now part of the
+scheduler and its unit testbench found three faults in its plan (CS). Every
+finding below is a concrete case that broke the plan or the design. The fix is now part of the
 specification, and the last column names the test or run that covers it.
 Test names are cases of ``make test`` unless stated otherwise.
 
