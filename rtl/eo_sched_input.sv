@@ -204,12 +204,13 @@ module eo_sched_input #(
   logic [PORTS-1:0] baseline_wait_q;
   logic [PORTS-1:0] outstanding_q;
   logic [PORTS-1:0] outstanding_two_q;
+  logic [PORTS-1:0] in_flight_match;
   logic [PORTS-1:0] in_flight_pair;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      in_flight_pair[port] = in_flight_q && !in_flight_cancel_q &&
-          in_flight_port_q == INDEX_W'(port);
+      in_flight_match[port] = in_flight_q && in_flight_port_q == INDEX_W'(port);
+      in_flight_pair[port]  = in_flight_match[port] && !in_flight_cancel_q;
       request[port] = !baseline_wait_q[port] &&
           (in_flight_pair[port] ? outstanding_two_q[port] : outstanding_q[port]);
     end
@@ -304,7 +305,7 @@ module eo_sched_input #(
   // best-effort reset in the same window keeps the counter as the reset and
   // baseline left it. A baseline load of the pair after that cycle replaces
   // the count, so the update then leaves the counter alone as well and the
-  // count sent is kept here.
+  // count sent is kept here from before the load.
 
   logic reset_window_q;
 
@@ -329,10 +330,10 @@ module eo_sched_input #(
         in_flight_q <= 1'b0;
       end
 
-      if (header_baseline && header_in_flight) begin
+      if (header_baseline && in_flight_match[decide_port] && !in_flight_kept_q) begin
         in_flight_cancel_q <= 1'b1;
         in_flight_kept_q   <= 1'b1;
-        in_flight_count_q  <= counters.grant + 1'b1;
+        in_flight_count_q  <= counters.grant + COUNT_W'(!in_flight_cancel_q);
       end
     end
   end
