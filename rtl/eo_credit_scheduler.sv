@@ -277,9 +277,29 @@ module eo_credit_scheduler #(
   assign init_value   = init_value_q[WRITE_DELAY];
   assign be_reset     = be_reset_q[WRITE_DELAY];
 
-  // A CREDIT_INIT write reaches its pool three cycles after the register
-  logic init_pending;
+  // A CREDIT_INIT write reaches its pool three cycles after the register, and
+  // updates still in the window before it clamp to the old value. Writes are
+  // APB accesses, so one old value is enough.
+  logic                          init_pending;
+  logic [COUNT_W-1:0]            old_init_q;
+  logic [PORTS-1:0][COUNT_W-1:0] pool_limit;
+
   assign init_pending = init_write_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (credit_init_write != '0) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (credit_init_write[port]) old_init_q <= credit_init[port];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      pool_limit[port] = (init_write_q[WRITE_DELAY-1][port] || init_write_q[WRITE_DELAY-2][port]) ?
+          old_init_q : credit_init[port];
+    end
+  end
 
   // ==========================================================================
   // Credit pools
@@ -331,8 +351,8 @@ module eo_credit_scheduler #(
         end else begin
           credit_base_next[port] = credit_count[port];
           sum = {1'b0, pool} + {1'b0, increase};
-          if (sum > {1'b0, credit_init[port]}) begin
-            pool                = credit_init[port];
+          if (sum > {1'b0, pool_limit[port]}) begin
+            pool                = pool_limit[port];
             credit_excess[port] = 1'b1;
           end else begin
             pool = sum[COUNT_W-1:0];
@@ -341,8 +361,8 @@ module eo_credit_scheduler #(
       end
 
       if (refund[port]) begin
-        if (pool >= credit_init[port]) begin
-          pool                = credit_init[port];
+        if (pool >= pool_limit[port]) begin
+          pool                = pool_limit[port];
           refund_excess[port] = 1'b1;
         end else begin
           pool = pool + 1'b1;
