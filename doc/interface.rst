@@ -517,7 +517,10 @@ CREDIT_INIT is clamped and raises the credit-error alarm. A header with a
 request error and a credit step error counts two request errors.
 
 The headers of one receive port are at least two cycles apart, because a
-cell has at least two beats. The scheduler relies on this spacing.
+cell has at least two beats. APB accesses complete at least two cycles apart,
+so a CREDIT_INIT write takes effect at least two cycles before a BE_ENABLE
+set that follows it, and every slot granted after the set uses the new pool.
+The scheduler relies on both spacings.
 
 10 Registers
 ============
