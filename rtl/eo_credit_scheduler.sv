@@ -7,20 +7,20 @@ module eo_credit_scheduler #(
     parameter int SLOTS   = eo_pkg::SLOTS_PER_FRAME,
     parameter int CONTROL = eo_pkg::CONTROL_PERIOD
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    eo_timer_if.sink                                    timer,
-    eo_port_ctrl_if.unit                                port_ctrl,
-    eo_rx_hdr_if.sched                                  headers,
-    eo_cal_sched_if.sched                               calendar,
-    eo_ring_if.sched                                    ring,
-    eo_grant_tx_if.sched                                grants,
-    eo_event_if.sched                                   events,
-    output logic                                        ring_empty,
-    output logic [PORTS-1:0][eo_pkg::COUNT_W-1:0]       credit_pool,
-    input  logic [PORTS-1:0]                            credit_init_write,
-    input  logic [eo_pkg::COUNT_W-1:0]                  credit_init_value,
-    input  logic [PORTS-1:0][eo_pkg::COUNT_W-1:0]       credit_init
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+           eo_timer_if.sink                                                 timer,
+           eo_port_ctrl_if.unit                                             port_ctrl,
+           eo_rx_hdr_if.sched                                               headers,
+           eo_cal_sched_if.sched                                            calendar,
+           eo_ring_if.sched                                                 ring,
+           eo_grant_tx_if.sched                                             grants,
+           eo_event_if.sched                                                events,
+    output logic                                                            ring_empty,
+    output logic                 [          PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_pool,
+    input  logic                 [          PORTS-1:0]                      credit_init_write,
+    input  logic                 [eo_pkg::COUNT_W-1:0]                      credit_init_value,
+    input  logic                 [          PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_init
 );
   import eo_pkg::*;
 
@@ -47,7 +47,8 @@ module eo_credit_scheduler #(
     $error("eo_credit_scheduler: PORTS and SLOTS must be powers of two, PORTS >= 4");
   end
 
-  // The strobe position comes from the row, not the timer
+  // The strobe is timed from the row, and the header valid adds nothing to
+  // the request and credit valids
   logic unused_timer;
   assign unused_timer = ^{timer.cycle, timer.slot, timer.frame, headers.valid};
 
@@ -90,15 +91,15 @@ module eo_credit_scheduler #(
     end
   end
 
-  assign schedulable  = port_ctrl.rx_active & port_ctrl.tx_active;
+  assign schedulable = port_ctrl.rx_active & port_ctrl.tx_active;
 
-  logic [PORTS-1:0]    input_free_q;
-  logic [PORTS-1:0]    output_free_q;
-  logic                best_effort_row_q;
-  logic [INDEX_W-1:0]  first_diagonal_q;
-  logic [RING_W-1:0]   ring_index_q;
-  logic [LEAD_W-1:0]   lead_q;
-  logic [INDEX_W-1:0]  refresh_port_q;
+  logic [  PORTS-1:0] input_free_q;
+  logic [  PORTS-1:0] output_free_q;
+  logic               best_effort_row_q;
+  logic [INDEX_W-1:0] first_diagonal_q;
+  logic [ RING_W-1:0] ring_index_q;
+  logic [ LEAD_W-1:0] lead_q;
+  logic [INDEX_W-1:0] refresh_port_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,17 +122,14 @@ module eo_credit_scheduler #(
     end
   end
 
-  logic unused_row_bits;
-  assign unused_row_bits = ^calendar.slot;
-
   // ==========================================================================
   // Requests and matching
   // ==========================================================================
 
-  logic [PORTS-1:0][PORTS-1:0] pair_request;
-  logic [PORTS-1:0][PORTS-1:0] request;
-  logic [PORTS-1:0]            pool_ready;
-  logic [PORTS-1:0]            match_grant;
+  logic [PORTS-1:0][ PORTS-1:0] pair_request;
+  logic [PORTS-1:0][ PORTS-1:0] request;
+  logic [PORTS-1:0]             pool_ready;
+  logic [PORTS-1:0]             match_grant;
   logic [PORTS-1:0][PORT_W-1:0] match_port;
 
   always_comb begin
@@ -157,15 +155,15 @@ module eo_credit_scheduler #(
   // Grants held for the rest of the slot
   // ==========================================================================
 
-  logic [PORTS-1:0]              slot_grant_q;
-  logic [PORTS-1:0][PORT_W-1:0]  slot_port_q;
-  logic [PORTS-1:0]              output_grant_q;
-  logic [PORTS-1:0][PORT_W-1:0]  output_select_q;
-  logic [RING_W-1:0]             hold_ring_index_q;
-  logic [LEAD_W-1:0]             hold_lead_q;
-  logic [INDEX_W-1:0]            hold_refresh_port_q;
-  logic [PORTS-1:0]              output_grant;
-  logic [PORTS-1:0][PORT_W-1:0]  output_select;
+  logic [  PORTS-1:0]             slot_grant_q;
+  logic [  PORTS-1:0][PORT_W-1:0] slot_port_q;
+  logic [  PORTS-1:0]             output_grant_q;
+  logic [  PORTS-1:0][PORT_W-1:0] output_select_q;
+  logic [ RING_W-1:0]             hold_ring_index_q;
+  logic [ LEAD_W-1:0]             hold_lead_q;
+  logic [INDEX_W-1:0]             hold_refresh_port_q;
+  logic [  PORTS-1:0]             output_grant;
+  logic [  PORTS-1:0][PORT_W-1:0] output_select;
 
   always_comb begin
     output_grant  = '0;
@@ -226,8 +224,9 @@ module eo_credit_scheduler #(
     if (!rst_n) begin
       grant_coming_q <= '0;
     end else begin
-      grant_coming_q <= {grant_coming_q[APPLY_STAGE-1:LOAD_STAGE+1],
-                         stage[LOAD_STAGE] && request != '0};
+      grant_coming_q <= {
+        grant_coming_q[APPLY_STAGE-1:LOAD_STAGE+1], stage[LOAD_STAGE] && request != '0
+      };
     end
   end
 
@@ -237,12 +236,12 @@ module eo_credit_scheduler #(
   // Update delays
   // ==========================================================================
 
-  logic [CREDIT_DELAY:1][PORTS-1:0]              credit_valid_q;
-  logic [CREDIT_DELAY:1][PORTS-1:0][COUNT_W-1:0] credit_count_q;
-  logic [REFUND_DELAY:1][PORTS-1:0]              refund_q;
-  logic [ WRITE_DELAY:1][PORTS-1:0]              init_write_q;
-  logic [ WRITE_DELAY:1][COUNT_W-1:0]            init_value_q;
-  logic [ WRITE_DELAY:1][PORTS-1:0]              be_reset_q;
+  logic [CREDIT_DELAY:1][  PORTS-1:0]              credit_valid_q;
+  logic [CREDIT_DELAY:1][  PORTS-1:0][COUNT_W-1:0] credit_count_q;
+  logic [REFUND_DELAY:1][  PORTS-1:0]              refund_q;
+  logic [ WRITE_DELAY:1][  PORTS-1:0]              init_write_q;
+  logic [ WRITE_DELAY:1][COUNT_W-1:0]              init_value_q;
+  logic [ WRITE_DELAY:1][  PORTS-1:0]              be_reset_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,12 +262,12 @@ module eo_credit_scheduler #(
     init_value_q   <= {init_value_q[WRITE_DELAY-1:1], credit_init_value};
   end
 
-  logic [PORTS-1:0]              credit_step;
-  logic [PORTS-1:0][COUNT_W-1:0] credit_count;
-  logic [PORTS-1:0]              refund;
-  logic [PORTS-1:0]              init_write;
-  logic [COUNT_W-1:0]            init_value;
-  logic [PORTS-1:0]              be_reset;
+  logic [  PORTS-1:0]              credit_step;
+  logic [  PORTS-1:0][COUNT_W-1:0] credit_count;
+  logic [  PORTS-1:0]              refund;
+  logic [  PORTS-1:0]              init_write;
+  logic [COUNT_W-1:0]              init_value;
+  logic [  PORTS-1:0]              be_reset;
 
   assign credit_step  = credit_valid_q[CREDIT_DELAY];
   assign credit_count = credit_count_q[CREDIT_DELAY];
@@ -280,9 +279,9 @@ module eo_credit_scheduler #(
   // A CREDIT_INIT write reaches its pool three cycles after the register, and
   // updates still in the window before it clamp to the old value. Writes are
   // APB accesses, so one old value is enough.
-  logic                          init_pending;
-  logic [COUNT_W-1:0]            old_init_q;
-  logic [PORTS-1:0][COUNT_W-1:0] pool_limit;
+  logic                            init_pending;
+  logic [COUNT_W-1:0]              old_init_q;
+  logic [  PORTS-1:0][COUNT_W-1:0] pool_limit;
 
   assign init_pending = init_write_q != '0;
 
@@ -328,16 +327,16 @@ module eo_credit_scheduler #(
     for (int port = 0; port < PORTS; port++) begin
       logic [COUNT_W-1:0] pool;
       logic [COUNT_W-1:0] increase;
-      logic [COUNT_W:0]   sum;
+      logic [  COUNT_W:0] sum;
 
-      pool                    = pool_q[port];
-      credit_base_next[port]  = credit_base_q[port];
-      credit_wait_next[port]  = credit_wait_q[port] || be_reset[port];
-      credit_excess[port]     = 1'b0;
-      refund_excess[port]     = 1'b0;
-      credit_backward[port]   = 1'b0;
-      increase                = credit_count[port] - credit_base_q[port];
-      sum                     = '0;
+      pool                   = pool_q[port];
+      credit_base_next[port] = credit_base_q[port];
+      credit_wait_next[port] = credit_wait_q[port] || be_reset[port];
+      credit_excess[port]    = 1'b0;
+      refund_excess[port]    = 1'b0;
+      credit_backward[port]  = 1'b0;
+      increase               = credit_count[port] - credit_base_q[port];
+      sum                    = '0;
 
       if (init_write[port]) pool = init_value;
       else if (be_reset[port]) pool = credit_init[port];
@@ -450,8 +449,7 @@ module eo_credit_scheduler #(
       for (int port = 0; port < PORTS; port++) begin
         logic [2:0] requests;
         logic [2:0] excesses;
-        requests = 3'(request_queue_q[port]) + 3'(header_error[port]) +
-            3'(credit_backward_q[port]);
+        requests = 3'(request_queue_q[port]) + 3'(header_error[port]) + 3'(credit_backward_q[port]);
         excesses = 3'(excess_queue_q[port]) + 3'(credit_excess[port]) + 3'(refund_excess[port]);
         request_error_q[port] <= requests != '0;
         request_queue_q[port] <= (requests == '0) ? 2'd0 : 2'(requests - 1'b1);
@@ -471,9 +469,9 @@ module eo_credit_scheduler #(
   logic                          strobe_q;
   logic [PORTS-1:0]              field_grant_q;
   logic [PORTS-1:0]              field_refresh_q;
-  logic [PORTS-1:0][PORT_W-1:0]  field_port_q;
+  logic [PORTS-1:0][ PORT_W-1:0] field_port_q;
   logic [PORTS-1:0][COUNT_W-1:0] field_count_q;
-  logic [PORTS-1:0][LEAD_W-1:0]  field_lead_q;
+  logic [PORTS-1:0][ LEAD_W-1:0] field_lead_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

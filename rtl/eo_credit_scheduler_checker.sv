@@ -11,41 +11,41 @@ module eo_credit_scheduler_checker #(
     input logic [eo_pkg::CYCLE_W-1:0] timer_cycle,
 
     // Row and port state
-    input logic                                          row_valid,
-    input logic                                          row_control,
-    input logic [                PORTS-1:0]              row_reserved,
-    input logic [                PORTS-1:0][eo_pkg::PORT_W-1:0] row_select,
-    input logic [                PORTS-1:0]              rx_active,
-    input logic [                PORTS-1:0]              tx_active,
-    input logic                                          be_enable,
-    input logic [                PORTS-1:0]              header_valid,
+    input logic                                 row_valid,
+    input logic                                 row_control,
+    input logic [PORTS-1:0]                     row_reserved,
+    input logic [PORTS-1:0][eo_pkg::PORT_W-1:0] row_select,
+    input logic [PORTS-1:0]                     rx_active,
+    input logic [PORTS-1:0]                     tx_active,
+    input logic                                 be_enable,
+    input logic [PORTS-1:0]                     header_valid,
 
     // Matching
-    input logic                                          load,
-    input logic                                          hold,
-    input logic [PORTS-1:0][PORTS-1:0]                   request,
-    input logic [PORTS-1:0]                              match_grant,
-    input logic [PORTS-1:0][eo_pkg::PORT_W-1:0]          match_port,
+    input logic                                 load,
+    input logic                                 hold,
+    input logic [PORTS-1:0][         PORTS-1:0] request,
+    input logic [PORTS-1:0]                     match_grant,
+    input logic [PORTS-1:0][eo_pkg::PORT_W-1:0] match_port,
 
     // Pools
-    input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0]         pool,
-    input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0]         pool_updated,
-    input logic [PORTS-1:0]                              pool_take,
-    input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0]         credit_init,
-    input logic                                          init_pending,
+    input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0] pool,
+    input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0] pool_updated,
+    input logic [PORTS-1:0]                      pool_take,
+    input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_init,
+    input logic                                  init_pending,
 
     // Grant ring
-    input logic                                          ring_write,
-    input logic [eo_pkg::RING_W-1:0]                     ring_write_index,
-    input logic [PORTS-1:0]                              ring_write_grant,
-    input logic                                          ring_read,
-    input logic [eo_pkg::RING_W-1:0]                     ring_read_index,
-    input logic [PORTS-1:0]                              ring_grant_valid,
+    input logic                      ring_write,
+    input logic [eo_pkg::RING_W-1:0] ring_write_index,
+    input logic [         PORTS-1:0] ring_write_grant,
+    input logic                      ring_read,
+    input logic [eo_pkg::RING_W-1:0] ring_read_index,
+    input logic [         PORTS-1:0] ring_grant_valid,
 
     // Transmit fields
-    input logic                                          strobe,
-    input logic [PORTS-1:0]                              field_grant,
-    input logic [PORTS-1:0]                              field_refresh
+    input logic             strobe,
+    input logic [PORTS-1:0] field_grant,
+    input logic [PORTS-1:0] field_refresh
 );
   import eo_pkg::*;
 
@@ -159,13 +159,11 @@ module eo_credit_scheduler_checker #(
   end
 
   a_output_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold && loaded_q |-> &output_grants_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) hold && loaded_q |-> &output_grants_ok)
   else $error("an output granted twice in one slot");
 
   a_maximal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold && loaded_q |-> maximal)
+  assert property (@(posedge clk) disable iff (!rst_n) hold && loaded_q |-> maximal)
   else $error("matching is not maximal");
 
   for (genvar port = 0; port < PORTS; port++) begin : g_pool
@@ -213,8 +211,7 @@ module eo_credit_scheduler_checker #(
   else $error("ring entry read and written in one cycle");
 
   a_ring_valid_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !read_q |-> ring_grant_valid == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !read_q |-> ring_grant_valid == '0)
   else $error("ring grants outside the read return cycle");
 
   // ==========================================================================
@@ -222,13 +219,11 @@ module eo_credit_scheduler_checker #(
   // ==========================================================================
 
   a_strobe_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      strobe |-> timer_cycle == STROBE_CYCLE)
+  assert property (@(posedge clk) disable iff (!rst_n) strobe |-> timer_cycle == STROBE_CYCLE)
   else $error("grant strobe outside cycle 3 of the slot");
 
   a_strobe_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      strobe |=> !strobe)
+  assert property (@(posedge clk) disable iff (!rst_n) strobe |=> !strobe)
   else $error("grant strobe held");
 
   a_grant_or_refresh :

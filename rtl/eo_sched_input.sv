@@ -66,7 +66,7 @@ module eo_sched_input #(
   // every header in its own slot window.
 
   header_t header_in;
-  header_t header_q[HEADER_DELAY+1];
+  header_t header_q  [HEADER_DELAY+1];
 
   assign header_in.valid = header_valid && int'(header_port) < PORTS;
   assign header_in.port  = INDEX_W'(header_port);
@@ -105,18 +105,18 @@ module eo_sched_input #(
   // cycle later when a header holds the first. Headers of one port are at
   // least two cycles apart, so one of the two cycles is always free.
 
-  logic               refresh_late_q;
-  logic               update_late_q;
-  logic               refresh_read;
-  logic               update_read;
-  access_e            access;
-  logic [INDEX_W-1:0] read_port;
+  logic                  refresh_late_q;
+  logic                  update_late_q;
+  logic                  refresh_read;
+  logic                  update_read;
+  access_e               access;
+  logic    [INDEX_W-1:0] read_port;
 
-  logic               in_flight_q;
-  logic               in_flight_cancel_q;
-  logic               in_flight_kept_q;
-  logic [INDEX_W-1:0] in_flight_port_q;
-  logic [COUNT_W-1:0] in_flight_count_q;
+  logic                  in_flight_q;
+  logic                  in_flight_cancel_q;
+  logic                  in_flight_kept_q;
+  logic    [INDEX_W-1:0] in_flight_port_q;
+  logic    [COUNT_W-1:0] in_flight_count_q;
 
   assign refresh_read = (refresh_cycle && header_next) || refresh_late_q;
   assign update_read  = in_flight_q && ((update_cycle && !header_read) || update_late_q);
@@ -153,10 +153,10 @@ module eo_sched_input #(
   // read of the address written in the same cycle, so that write is kept and
   // forwarded.
 
-  logic               write_enable;
-  logic [INDEX_W-1:0] write_port;
-  counters_t          write_data;
-  counters_t          ram_data;
+  logic                    write_enable;
+  logic      [INDEX_W-1:0] write_port;
+  counters_t               write_data;
+  counters_t               ram_data;
 
   eo_ram_1r1w #(
       .DEPTH(PORTS),
@@ -171,11 +171,11 @@ module eo_sched_input #(
       .read_data    (ram_data)
   );
 
-  access_e            access_q;
-  logic [INDEX_W-1:0] read_port_q;
-  logic               forward_q;
-  counters_t          forward_data_q;
-  counters_t          counters;
+  access_e                 access_q;
+  logic      [INDEX_W-1:0] read_port_q;
+  logic                    forward_q;
+  counters_t               forward_data_q;
+  counters_t               counters;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -210,7 +210,7 @@ module eo_sched_input #(
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       in_flight_match[port] = in_flight_q && in_flight_port_q == INDEX_W'(port);
-      in_flight_pair[port]  = in_flight_match[port] && !in_flight_cancel_q;
+      in_flight_pair[port] = in_flight_match[port] && !in_flight_cancel_q;
       request[port] = !baseline_wait_q[port] &&
           (in_flight_pair[port] ? outstanding_two_q[port] : outstanding_q[port]);
     end

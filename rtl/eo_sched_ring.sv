@@ -9,10 +9,10 @@ module eo_sched_ring #(
     input logic rst_n,
 
     // Scheduler side
-    input logic                                  write,
-    input logic [       eo_pkg::RING_W-1:0]      write_index,
-    input logic [                PORTS-1:0]      write_grant,
-    input logic [PORTS-1:0][eo_pkg::PORT_W-1:0]  write_select,
+    input logic                                          write,
+    input logic [eo_pkg::RING_W-1:0]                     write_index,
+    input logic [         PORTS-1:0]                     write_grant,
+    input logic [         PORTS-1:0][eo_pkg::PORT_W-1:0] write_select,
 
     // Crossbar side
     eo_ring_if.sched ring,

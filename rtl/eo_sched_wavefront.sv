@@ -9,13 +9,13 @@ module eo_sched_wavefront #(
     input logic rst_n,
 
     // Requests, loaded in the cycle before the first step
-    input logic                                     load,
-    input logic [PORTS-1:0][PORTS-1:0]              request,
-    input logic [$clog2(PORTS)-1:0]                 first_diagonal,
+    input logic                                load,
+    input logic [        PORTS-1:0][PORTS-1:0] request,
+    input logic [$clog2(PORTS)-1:0]            first_diagonal,
 
     // Matching, valid from the cycle after the last step until the next load
-    output logic [PORTS-1:0]                        grant,
-    output logic [PORTS-1:0][eo_pkg::PORT_W-1:0]    grant_port
+    output logic [PORTS-1:0]                     grant,
+    output logic [PORTS-1:0][eo_pkg::PORT_W-1:0] grant_port
 );
   import eo_pkg::*;
 
@@ -61,23 +61,23 @@ module eo_sched_wavefront #(
     end
   end
 
-  logic [PORTS-1:0][PORTS-1:0] diagonal_q;
-  logic [PORTS-1:0]            input_free_q;
-  logic [PORTS-1:0]            output_free_q;
-  logic [PORTS-1:0]            grant_q;
-  logic [PORTS-1:0][INDEX_W-1:0] grant_diagonal_q;
-  logic [INDEX_W-1:0]          first_diagonal_q;
-  logic                        running_q;
-  logic [STEP_W-1:0]           step_q;
+  logic [  PORTS-1:0][  PORTS-1:0] diagonal_q;
+  logic [  PORTS-1:0]              input_free_q;
+  logic [  PORTS-1:0]              output_free_q;
+  logic [  PORTS-1:0]              grant_q;
+  logic [  PORTS-1:0][INDEX_W-1:0] grant_diagonal_q;
+  logic [INDEX_W-1:0]              first_diagonal_q;
+  logic                            running_q;
+  logic [ STEP_W-1:0]              step_q;
 
   // ==========================================================================
   // One step of DIAGONALS_PER_STEP diagonals
   // ==========================================================================
 
-  logic [PORTS-1:0]              input_free_next;
-  logic [PORTS-1:0]              output_free_next;
-  logic [PORTS-1:0]              grant_next;
-  logic [PORTS-1:0][INDEX_W-1:0] grant_diagonal_next;
+  logic [  PORTS-1:0]              input_free_next;
+  logic [  PORTS-1:0]              output_free_next;
+  logic [  PORTS-1:0]              grant_next;
+  logic [  PORTS-1:0][INDEX_W-1:0] grant_diagonal_next;
 
   always_comb begin
     input_free_next     = input_free_q;
@@ -92,9 +92,9 @@ module eo_sched_wavefront #(
         match = diagonal_q[local_diagonal][input_index] && input_free_next[input_index] &&
             output_free_next[output_index];
         if (match) begin
-          input_free_next[input_index]      = 1'b0;
-          output_free_next[output_index]    = 1'b0;
-          grant_next[input_index]           = 1'b1;
+          input_free_next[input_index] = 1'b0;
+          output_free_next[output_index] = 1'b0;
+          grant_next[input_index] = 1'b1;
           grant_diagonal_next[input_index]  = INDEX_W'(
               int'(step_q) * DIAGONALS_PER_STEP + local_diagonal);
         end
@@ -118,12 +118,13 @@ module eo_sched_wavefront #(
       output_free_q    <= '1;
       first_diagonal_q <= first_diagonal;
     end else if (running_q) begin
-      running_q     <= step_q != STEP_W'(STEPS - 1);
-      step_q        <= step_q + 1'b1;
-      grant_q       <= grant_next;
-      input_free_q  <= input_free_next;
-      output_free_q <= {output_free_next[DIAGONALS_PER_STEP-1:0],
-                        output_free_next[PORTS-1:DIAGONALS_PER_STEP]};
+      running_q <= step_q != STEP_W'(STEPS - 1);
+      step_q <= step_q + 1'b1;
+      grant_q <= grant_next;
+      input_free_q <= input_free_next;
+      output_free_q <= {
+        output_free_next[DIAGONALS_PER_STEP-1:0], output_free_next[PORTS-1:DIAGONALS_PER_STEP]
+      };
     end
   end
 
@@ -147,7 +148,7 @@ module eo_sched_wavefront #(
     for (int input_index = 0; input_index < PORTS; input_index++) begin
       logic [INDEX_W-1:0] output_index;
       output_index = INDEX_W'(input_index) + grant_diagonal_q[input_index] + first_diagonal_q;
-      grant[input_index]      = grant_q[input_index];
+      grant[input_index] = grant_q[input_index];
       grant_port[input_index] = PORT_W'(output_index);
     end
   end
