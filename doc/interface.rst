@@ -360,7 +360,7 @@ The transmit port rebuilds the header of every cell it sends:
 * the departure frame and slot, and FS when the departure slot is 0,
 * RV with port, count and lead when the credit scheduler has a new grant for
   this port as an input, or otherwise GR with a refresh of the cumulative
-  grant count for output d mod PORTS, where d is the departure slot,
+  grant count for the output named by the port's refresh pointer (9.2),
 * CV with the cumulative count of best-effort cells sent on this port,
   including this cell, modulo 2^16,
 * the CRC.
@@ -457,9 +457,14 @@ of slot t (section 4.1), with input i for output j,
 and is sent to input i in the header of the cell departing from port i in
 slot t - G. The state used for slot t + 1 includes every grant of slot t.
 
-A cell departing from port i in slot d = t - G without a new grant carries a
-refresh (GR) of the cumulative grant count of pair (i, d mod PORTS) after the
-grants of slot t. GR is clear while that pair waits for a baseline. The count
+Each input i keeps a refresh pointer r(i), which ``rst_n`` sets to 0 and
+BE_RESET leaves alone. A cell departing from port i in slot d = t - G without
+a new grant carries a refresh (GR) of the cumulative grant count of pair
+(i, r(i)) after the grants of slot t, where r(i) is taken as it stands when
+slot t is processed. r(i) then advances by one modulo PORTS, whether or not
+GR is set, and a slot t that grants input i leaves it unchanged. Under full
+load every input therefore refreshes every pair within PORTS x CONTROL
+slots. GR is clear while that pair waits for a baseline. The count
 sent with a grant of slot t, the refresh count and the baseline state that
 clears GR are all taken from the state used for slot t + 1 (section 9.4),
 which holds the grants of slot t and every update used for slot t + 1.

@@ -99,7 +99,6 @@ module eo_credit_scheduler #(
   logic [INDEX_W-1:0] first_diagonal_q;
   logic [ RING_W-1:0] ring_index_q;
   logic [ LEAD_W-1:0] lead_q;
-  logic [INDEX_W-1:0] refresh_port_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -118,7 +117,6 @@ module eo_credit_scheduler #(
       first_diagonal_q <= calendar.slot[INDEX_W-1:0];
       ring_index_q     <= RING_W'({calendar.frame, calendar.slot[ROW_ADDR_W-1:0]});
       lead_q           <= port_ctrl.grant_lead;
-      refresh_port_q   <= INDEX_W'(calendar.slot - SLOT_W'(port_ctrl.grant_lead));
     end
   end
 
@@ -154,6 +152,8 @@ module eo_credit_scheduler #(
   // ==========================================================================
   // Grants held for the rest of the slot
   // ==========================================================================
+  // Each input walks a refresh pointer over its outputs, one step for every
+  // slot that does not grant it, so a busy input still refreshes every pair.
 
   logic [  PORTS-1:0]             slot_grant_q;
   logic [  PORTS-1:0][PORT_W-1:0] slot_port_q;
@@ -161,7 +161,8 @@ module eo_credit_scheduler #(
   logic [  PORTS-1:0][PORT_W-1:0] output_select_q;
   logic [ RING_W-1:0]             hold_ring_index_q;
   logic [ LEAD_W-1:0]             hold_lead_q;
-  logic [INDEX_W-1:0]             hold_refresh_port_q;
+  logic [  PORTS-1:0][INDEX_W-1:0] refresh_pointer_q;
+  logic [  PORTS-1:0][INDEX_W-1:0] hold_refresh_port_q;
   logic [  PORTS-1:0]             output_grant;
   logic [  PORTS-1:0][PORT_W-1:0] output_select;
 
@@ -180,11 +181,17 @@ module eo_credit_scheduler #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_grant_q   <= '0;
-      output_grant_q <= '0;
+      slot_grant_q        <= '0;
+      output_grant_q      <= '0;
+      refresh_pointer_q   <= '0;
+      hold_refresh_port_q <= '0;
     end else if (stage[HOLD_STAGE]) begin
-      slot_grant_q   <= match_grant;
-      output_grant_q <= output_grant;
+      slot_grant_q        <= match_grant;
+      output_grant_q      <= output_grant;
+      hold_refresh_port_q <= refresh_pointer_q;
+      for (int port = 0; port < PORTS; port++) begin
+        if (!match_grant[port]) refresh_pointer_q[port] <= refresh_pointer_q[port] + 1'b1;
+      end
     end
   end
 
@@ -194,7 +201,6 @@ module eo_credit_scheduler #(
       output_select_q     <= output_select;
       hold_ring_index_q   <= ring_index_q;
       hold_lead_q         <= lead_q;
-      hold_refresh_port_q <= refresh_port_q;
     end
   end
 
@@ -391,7 +397,17 @@ module eo_credit_scheduler #(
     for (int port = 0; port < PORTS; port++) pool_ready[port] = pool_q[port] != '0;
   end
 
-  assign credit_pool = pool_q;
+  // CREDIT_POOL reads the value of a CREDIT_INIT write or BE_RESET from the
+  // cycle after it, ahead of the pool load
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      credit_pool[port] = pool_q[port];
+      for (int step = WRITE_DELAY; step >= 1; step--) begin
+        if (init_write_q[step][port]) credit_pool[port] = init_value_q[step];
+        else if (be_reset_q[step][port]) credit_pool[port] = credit_init[port];
+      end
+    end
+  end
 
   // ==========================================================================
   // Pair state, one block per input
@@ -413,7 +429,7 @@ module eo_credit_scheduler #(
         .header_count  (headers.request_count[input_index]),
         .be_reset      (be_reset[input_index]),
         .refresh_cycle (stage[REFRESH_STAGE]),
-        .refresh_port  (PORT_W'(hold_refresh_port_q)),
+        .refresh_port  (PORT_W'(hold_refresh_port_q[input_index])),
         .refresh_sample(stage[UPDATE_STAGE]),
         .apply_cycle   (stage[APPLY_STAGE]),
         .apply_grant   (slot_grant_q[input_index]),
@@ -492,7 +508,7 @@ module eo_credit_scheduler #(
             field_count_q[port] <= grant_count[port];
             field_lead_q[port]  <= hold_lead_q;
           end else begin
-            field_port_q[port]  <= PORT_W'(hold_refresh_port_q);
+            field_port_q[port]  <= PORT_W'(hold_refresh_port_q[port]);
             field_count_q[port] <= refresh_ready[port] ? refresh_count[port] : '0;
             field_lead_q[port]  <= '0;
           end

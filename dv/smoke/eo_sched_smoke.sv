@@ -129,6 +129,7 @@ module eo_sched_smoke #(
   int granted[PORTS][PORTS];
   int returned[PORTS];
   int send_cycle[PORTS];
+  int refresh_pointer[PORTS];
   int grants_total;
   int refresh_total;
   int refunds_total;
@@ -242,15 +243,18 @@ module eo_sched_smoke #(
             for (int other = 0; other < PORTS; other++) expect_input[slot_position][other] = -1;
           end
           expect_input[slot_position][output_index] = port;
-        end else if (grants.refresh[port]) begin
-          refresh_total++;
-          if (output_index != depart % PORTS ||
-              int'(grants.count[port]) != (granted[port][output_index] & 16'hFFFF)) begin
-            $error("input %0d refresh port %0d count %0d, expected port %0d count %0d", port,
-                   output_index, grants.count[port], depart % PORTS,
-                   granted[port][depart % PORTS]);
-            errors++;
+        end else begin
+          if (grants.refresh[port]) begin
+            refresh_total++;
+            if (output_index != refresh_pointer[port] ||
+                int'(grants.count[port]) != (granted[port][output_index] & 16'hFFFF)) begin
+              $error("input %0d refresh port %0d count %0d, expected port %0d count %0d", port,
+                     output_index, grants.count[port], refresh_pointer[port],
+                     granted[port][refresh_pointer[port]]);
+              errors++;
+            end
           end
+          refresh_pointer[port] = (refresh_pointer[port] + 1) % PORTS;
         end
       end
     end
@@ -282,6 +286,7 @@ module eo_sched_smoke #(
     refunds_total        = 0;
     for (int port = 0; port < PORTS; port++) begin
       send_cycle[port] = int'($urandom % 8);
+      refresh_pointer[port] = 0;
       returned[port] = 0;
       for (int other = 0; other < PORTS; other++) begin
         requested[port][other] = 100 * port + other;
