@@ -47,10 +47,10 @@ module eo_credit_scheduler #(
     $error("eo_credit_scheduler: PORTS and SLOTS must be powers of two, PORTS >= 4");
   end
 
-  // The strobe is timed from the row, and the header valid adds nothing to
-  // the request and credit valids
-  logic unused_timer;
-  assign unused_timer = ^{timer.cycle, timer.slot, timer.frame, headers.valid};
+  // The strobe is timed from the row, the header valid adds nothing to the
+  // request and credit valids, and slot bits above the frame length are zero
+  logic unused_inputs;
+  assign unused_inputs = ^{timer.cycle, timer.slot, timer.frame, headers.valid, calendar.slot};
 
   // ==========================================================================
   // Slot pipeline
