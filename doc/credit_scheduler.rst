@@ -40,7 +40,8 @@ c + 1    Request matrix formed from the pair flags, free ports, pools and BE_ENA
          rotated by t mod PORTS and loaded into the arbiter
 c + 2    Arbiter, diagonals 0 to PORTS/4 - 1
 c + 5    Arbiter, last quarter of the diagonals
-c + 6    Grants held for the rest of the slot, per-output grants decoded
+c + 6    Grants held for the rest of the slot, per-output grants decoded,
+         refresh pointers captured and advanced for inputs without a grant
 c + 7    Ring entry written. Refresh read, or c + 8 when a header holds c + 8
 c + 8    Grants applied (c(t + 1)): pools decremented, grants in flight marked
 c + 9    Grant counter update read, or c + 10 when a header holds c + 9
@@ -91,6 +92,9 @@ Header (credit and request)    header valid + 4
 Refund                         refund pulse + 2
 CREDIT_INIT write, BE_RESET    write pulse + 3
 ============================== ===========================================
+
+CREDIT_POOL shows the value of a CREDIT_INIT write or BE_RESET from the
+cycle after the write, while the pool itself is loaded three cycles later.
 
 A pool takes, in one cycle, a CREDIT_INIT write or BE_RESET, then a credit
 step, then a refund, each clamped to CREDIT_INIT, and last the grants of the
