@@ -306,7 +306,7 @@ module eo_rx_port #(
   // Read schedule
   // Beats after the first are read in the slot after the one that read beat 0.
   // The timer leaves reset at zero, so the look-ahead is zero during reset.
-  logic                  ahead_slot;
+  logic                  slot_end;
   logic [   CYCLE_W-1:0] ahead_cycle;
   logic [   ENTRY_W-1:0] ahead_entry;
   logic [    BEAT_W-1:0] read_beat;
@@ -315,11 +315,11 @@ module eo_rx_port #(
   logic [RAM_ADDR_W-1:0] ram_read_address;
   logic [    DATA_W-1:0] ram_read_data;
 
-  assign ahead_slot  = timer_cycle == CYCLE_W'(CYCLES_PER_SLOT - 1);
+  assign slot_end = timer_cycle == CYCLE_W'(CYCLES_PER_SLOT - 1);
   assign ahead_cycle = rst_n ? timer_cycle + 1'b1 : '0;
-  assign ahead_entry = rst_n ? timer_slot[ENTRY_W-1:0] + ENTRY_W'(ahead_slot) : '0;
-  assign read_beat   = ahead_cycle - CYCLE_W'(READ_CYCLE);
-  assign read_entry  = ahead_entry - ENTRY_W'(ahead_cycle < CYCLE_W'(READ_CYCLE));
+  assign ahead_entry = rst_n ? timer_slot[ENTRY_W-1:0] + ENTRY_W'(slot_end) : '0;
+  assign read_beat = ahead_cycle - CYCLE_W'(READ_CYCLE);
+  assign read_entry = ahead_entry - ENTRY_W'(ahead_cycle < CYCLE_W'(READ_CYCLE));
 
   always_ff @(posedge clk) begin
     ram_read         <= {1'b0, read_beat} < (BEAT_W + 1)'(BEATS);
