@@ -76,8 +76,11 @@ module eo_interrupts #(
     end
   end
 
-  assign status = {status_q, |alarm_q};
-  assign alarm  = alarm_q;
+  // Event pulses arrive registered, one cycle after the event they report.
+  // They are ORed into the visible bits so a bit reads set from the cycle
+  // after its event, and irq follows one cycle later.
+  assign status = {status_q | interrupt_event, |alarm};
+  assign alarm  = alarm_q | alarm_event;
   assign enable = enable_q;
   assign irq    = irq_q;
 

@@ -80,16 +80,19 @@ module eo_rx_port #(
   logic [DATA_W-1:0] rx_data_q;
   logic              beat_valid;
 
+  // Valid is taken with rx_active of the pin cycle. A beat presented in the
+  // cycle before a port reset takes effect is still checked, and a beat
+  // presented during the reset is not.
   always_ff @(posedge clk) begin
     if (!rst_n) rx_valid_q <= 1'b0;
-    else rx_valid_q <= rx_valid;
+    else rx_valid_q <= rx_valid && rx_active;
   end
 
   always_ff @(posedge clk) begin
     if (rx_valid) rx_data_q <= rx_data;
   end
 
-  assign beat_valid = rx_valid_q && rx_active;
+  assign beat_valid = rx_valid_q;
 
   // ==========================================================================
   // Header fields and CRC
@@ -201,6 +204,7 @@ module eo_rx_port #(
   // ==========================================================================
 
   logic                                    duplicate;
+  logic                                    cell_store;
   logic                                    cell_write;
   logic                                    header_drop;
 
@@ -209,8 +213,9 @@ module eo_rx_port #(
   logic [DESKEW_CELLS-1:0][    TYPE_W-1:0] tag_type_q;
 
   assign duplicate   = tag_valid_q[stamp_entry] && tag_position_q[stamp_entry] == stamp_position;
-  assign cell_write  = cell_accept && type_stored && window_ok && !duplicate;
-  assign header_drop = cell_accept && !type_idle && !cell_write;
+  assign cell_store  = cell_accept && type_stored && window_ok && !duplicate;
+  assign cell_write  = cell_store && rx_active;
+  assign header_drop = cell_accept && !type_idle && !cell_store;
 
   // ==========================================================================
   // Beat writes and gap detection
@@ -222,7 +227,7 @@ module eo_rx_port #(
   logic               beat_write;
   logic               gap;
 
-  assign beat_write = writing_q && beat_valid;
+  assign beat_write = writing_q && beat_valid && rx_active;
   assign gap        = writing_q && rx_active && !rx_valid_q;
 
   always_ff @(posedge clk) begin

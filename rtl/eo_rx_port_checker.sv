@@ -109,11 +109,12 @@ module eo_rx_port_checker #(
   logic                           crc_error;
   logic                           loss;
   logic                           duplicate;
+  logic                           storable;
   logic                           store;
   logic                           header_drop;
 
-  assign expected_header = rx_valid_q && rx_active &&
-      (model_state_q == RX_HUNT || model_left_q == '0);
+  // rx_valid_q already holds rx_active of the pin cycle
+  assign expected_header = rx_valid_q && (model_state_q == RX_HUNT || model_left_q == '0);
   assign accept = expected_header && header_good && (model_state_q == RX_SYNC ||
       (model_state_q == RX_PRESYNC && int'(model_good_q) == RX_SYNC_HEADERS - 1));
   assign crc_error = expected_header && !header_good && model_state_q == RX_SYNC;
@@ -155,8 +156,11 @@ module eo_rx_port_checker #(
     end
   end
 
-  assign store       = accept && header_stored && in_window && !duplicate;
-  assign header_drop = accept && header_type != CELL_IDLE && !store;
+  // A cell checked in the first cycle of a port reset is not stored and not
+  // counted as dropped
+  assign storable    = accept && header_stored && in_window && !duplicate;
+  assign store       = storable && rx_active;
+  assign header_drop = accept && header_type != CELL_IDLE && !storable;
 
   // ==========================================================================
   // Reference cell tracking
