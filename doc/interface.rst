@@ -348,8 +348,12 @@ counts a missing reserved cell. A best-effort output without a cell counts an
 unused grant and returns the credit to the output's pool. A best-effort grant
 to an output that is disabled or in port reset at cycle T(t) + 34 is treated
 in the same way, so its credit is returned. A grant to an output that the row
-also reserves is treated as unused, and the reserved mode wins. At reduced
-port counts a select of PORTS or above never forwards a cell.
+also reserves is treated as unused, and the reserved mode wins. A
+best-effort cell that is forwarded but not sent, because its output is
+disabled or in port reset in cycle T(d) - 1 of departure slot d (section
+7.3), also counts an unused grant and returns its credit, in cycle T(d). The
+other unused grants of slot t return their credit in cycle T(t) + 43. At
+reduced port counts a select of PORTS or above never forwards a cell.
 
 7.2 Transmit header
 -------------------

@@ -228,8 +228,11 @@ module eo_crossbar #(
   end
 
   assign events.missing_reserved = missing_q;
-  assign events.unused_grant     = unused_q;
-  assign ring.refund             = unused_q;
+  // Transmit ports report best-effort cells they could not send in cycle 0
+  // of the departure slot, and the decision step reports in cycle 3, so the
+  // two never refund the same output in one cycle
+  assign events.unused_grant     = unused_q | events.tx_unsent;
+  assign ring.refund             = unused_q | events.tx_unsent;
 
   // ==========================================================================
   // Multiplexer levels

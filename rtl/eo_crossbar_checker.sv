@@ -39,6 +39,7 @@ module eo_crossbar_checker #(
     // Events
     input logic [PORTS-1:0] missing_reserved,
     input logic [PORTS-1:0] unused_grant,
+    input logic [PORTS-1:0] tx_unsent,
 
     // Mode state
     input logic [PORTS-1:0]                     mode_reserved,
@@ -304,7 +305,7 @@ module eo_crossbar_checker #(
     a_unused :
     assert property (@(posedge clk) disable iff (!rst_n)
         settled |-> unused_grant[output_index] ==
-        (timer_cycle == EVENT_CYCLE && unused_q[output_index]))
+        (timer_cycle == EVENT_CYCLE && unused_q[output_index] || tx_unsent[output_index]))
     else $error("output %0d unused grant event is wrong", output_index);
 
     a_refund_with_unused :
@@ -350,6 +351,7 @@ bind eo_crossbar eo_crossbar_checker #(
     .switched_data   (switched.data),
     .missing_reserved(events.missing_reserved),
     .unused_grant    (events.unused_grant),
+    .tx_unsent       (events.tx_unsent),
     .mode_reserved   (mode_reserved_q),
     .mode_best_effort(mode_best_effort_q),
     .refund_due      (refund_due_q),

@@ -20,6 +20,7 @@ interface eo_event_if #(
   // Transmit ports
   logic [PORTS-1:0] tx_data;
   logic [PORTS-1:0] tx_idle;
+  logic [PORTS-1:0] tx_unsent;
 
   // Crossbar
   logic [PORTS-1:0] missing_reserved;
@@ -32,8 +33,8 @@ interface eo_event_if #(
   modport rx(
       output rx_good, output rx_crc_error, output rx_drop, output delineation_loss,
       output skew_early, output skew_late, output sync);
-  modport tx(output tx_data, output tx_idle);
-  modport xbar(output missing_reserved, output unused_grant);
+  modport tx(output tx_data, output tx_idle, output tx_unsent);
+  modport xbar(output missing_reserved, output unused_grant, input tx_unsent);
   modport sched(output request_error, output credit_error);
   modport csr(
       input rx_good, input rx_crc_error, input rx_drop, input delineation_loss,

@@ -2,7 +2,9 @@
 // eo_ring_if.sv : grant ring read and refunds
 // ----------------------------------------------------------------------------
 // read pulses in cycle T(t) + 34 with index t mod 64. The entry is returned in
-// the next cycle and cleared. refund pulses one credit back per output.
+// the next cycle and cleared. refund pulses one credit back per output, in
+// cycle T(t) + 43 for an unused grant of slot t, or in cycle T(d) for a
+// best-effort cell not sent in its departure slot d.
 
 interface eo_ring_if #(
     parameter int PORTS = eo_pkg::NUM_PORTS

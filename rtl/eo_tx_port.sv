@@ -32,7 +32,8 @@ module eo_tx_port #(
     output logic                      tx_valid,
     output logic [eo_pkg::DATA_W-1:0] tx_data,
     output logic                      sent_data,
-    output logic                      sent_idle
+    output logic                      sent_idle,
+    output logic                      unsent_best_effort
 );
   import eo_pkg::*;
 
@@ -182,6 +183,7 @@ module eo_tx_port #(
   logic [ DATA_W-1:0] tx_data_q;
   logic               sent_data_q;
   logic               sent_idle_q;
+  logic               unsent_q;
 
   assign ahead_cycle = timer_cycle + 1'b1;
   assign send_slot_d = (timer_cycle == LAST_CYCLE) ? tx_active : send_slot_q;
@@ -196,6 +198,7 @@ module eo_tx_port #(
       tx_data_q          <= '0;
       sent_data_q        <= 1'b0;
       sent_idle_q        <= 1'b0;
+      unsent_q           <= 1'b0;
       sent_best_effort_q <= '0;
     end else begin
       send_slot_q <= send_slot_d;
@@ -205,15 +208,20 @@ module eo_tx_port #(
       tx_data_q   <= send_beat ? beat3_q : '0;
       sent_data_q <= send_beat && first3_q && kind3_q != KIND_IDLE;
       sent_idle_q <= send_beat && first3_q && kind3_q == KIND_IDLE;
+      unsent_q    <= !send_beat && first3_q && kind3_q == KIND_BE;
       if (send_beat && first3_q && kind3_q == KIND_BE) begin
         sent_best_effort_q <= sent_best_effort_q + 1'b1;
       end
     end
   end
 
-  assign tx_valid  = tx_valid_q;
-  assign tx_data   = tx_data_q;
+  assign tx_valid = tx_valid_q;
+  assign tx_data = tx_data_q;
   assign sent_data = sent_data_q;
   assign sent_idle = sent_idle_q;
+
+  // A best-effort cell switched while the port was on but not sent because it
+  // went off before the slot returns its credit as an unused grant
+  assign unsent_best_effort = unsent_q;
 
 endmodule
