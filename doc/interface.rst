@@ -481,10 +481,13 @@ before its slot and read by the crossbar four slots after it, so a 64-entry
 ring never holds two slots in one entry. Writes of GRANT_LEAD are refused
 outside that range, while best effort is enabled, while the ring holds a
 grant, and while a switch is armed or draining. Clearing CTRL.BE_ENABLE stops
-new grants. STATUS.RING_EMPTY is set at the latest 8 x G + 52 cycles after
-the cycle in which the clear takes effect, because the last slot granted can
-have its row taken in the cycle before, and its entry is read 8 x G + 52
-cycles after that row.
+new grants. STATUS.RING_EMPTY is clear while a ring entry holds a grant, and
+from cycle c(t) + 2 of a slot t with at least one requested pair until its
+entry is written, so a grant already decided also holds back the writes
+above. A ring entry is cleared when the crossbar reads it. RING_EMPTY is set
+at the latest 8 x G + 52 cycles after the cycle in which the clear takes
+effect, because the last slot granted can have its row taken in the cycle
+before, and its entry is read 8 x G + 52 cycles after that row.
 
 9.4 Update timing
 -----------------
