@@ -149,23 +149,27 @@ entry of another slot, and it raises the early or late skew alarm of its port.
 
 Each receive port keeps four entries of one cell, entry t mod 4 for slot t.
 Every entry has a tag (valid, stamp and type) held in registers and a data
-part of eight beats held in RAM. The cycles in the following table apply to
-a cell stamped (f, t) and arriving with offset o. T stands for T(f, t).
+part of eight beats held in RAM. Every RAM pin is driven by a register of the
+port, so a beat is written one cycle after it is checked, and the read
+address is decoded one cycle ahead of the read from the port's own copy of
+the frame timer. The cycles in the following table apply to a cell stamped
+(f, t) and arriving with offset o. T stands for T(f, t).
 
 ================================ ======================================================
 Cycle                            Step
 ================================ ======================================================
 T + 8 + o                        Header checked, tag of entry t mod 4 written
-T + 8 + o + j                    Beat j written to the entry
+T + 9 + o + j                    Beat j written to the entry
+T + 38 + j                       Read address and enable of beat j registered
 T + 39 + j                       Beat j read from the entry, on every port at once
 T + 40                           Tag read: the cell is present if valid with stamp (f, t)
 ================================ ======================================================
 
-A cell that arrives at offset 24 writes its last beat in cycle T + 39, and the
-cell of slot t + 4 that arrives at offset 0 writes its tag in cycle T + 40 and
-its beat j in cycle T + 40 + j. Each beat is therefore read in the cycle
-before it can be overwritten, and the tag is read in the last cycle in which
-it still belongs to slot t. A valid gap seen by cycle T + 39 clears the tag
+A cell that arrives at offset 24 writes beat j in cycle T + 33 + j, six
+cycles before it is read. The cell of slot t + 4 that arrives at offset 0
+writes its tag in cycle T + 40 and its beat j in cycle T + 41 + j. Each beat
+is therefore read two cycles before it can be overwritten, and the tag is
+read in the last cycle in which it still belongs to slot t. A valid gap seen by cycle T + 39 clears the tag
 and so removes the cell. The tag read in cycle T + 40 also clears the tag,
 unless the cell of slot t + 4 writes it in the same cycle. A stamp therefore
 never finds an old tag when its position comes round again after 2^16
@@ -183,8 +187,10 @@ Cycle       Step
 =========== =============================================================
 T + 7 + o   Beat 0 at the receive pins (o from 0 to 24)
 T + 8 + o   Header checked in the receive port, tag written
+T + 9 + o   Beat 0 written to the deskew RAM
 T + 32      Calendar row t read for the crossbar
 T + 34      Crossbar takes row t and grant-ring entry t, forms its modes
+T + 38      Deskew read address registered, every port
 T + 39      Deskew read of beat 0, every port
 T + 40      Tag check, cell present or absent
 T + 41      Cell at the crossbar input
@@ -201,6 +207,13 @@ Beat j follows beat 0 by j cycles at every step, so the whole cell departs in
 cycles T + 48 to T + 55, which are the first eight cycles of slot t + 6. The
 transmit header carries the departure frame and slot, which are (f, t) plus
 six slots.
+
+Every unit decodes its steps from its own copies of the frame timer, one per
+group of four ports, which load the timer's next state and so equal the timer
+in every cycle. A strobe that enables a wide register bank (the crossbar
+take, arrive, decide and beat window, the transmit send decision and the
+calendar port schedule) is decoded one cycle ahead into a register of its
+group, so no timer-derived net spans more than four ports.
 
 5 Receive Port
 ==============
@@ -335,8 +348,12 @@ counts a missing reserved cell. A best-effort output without a cell counts an
 unused grant and returns the credit to the output's pool. A best-effort grant
 to an output that is disabled or in port reset at cycle T(t) + 34 is treated
 in the same way, so its credit is returned. A grant to an output that the row
-also reserves is treated as unused, and the reserved mode wins. At reduced
-port counts a select of PORTS or above never forwards a cell.
+also reserves is treated as unused, and the reserved mode wins. A
+best-effort cell that is forwarded but not sent, because its output is
+disabled or in port reset in cycle T(d) - 1 of departure slot d (section
+7.3), also counts an unused grant and returns its credit, in cycle T(d). The
+other unused grants of slot t return their credit in cycle T(t) + 43. At
+reduced port counts a select of PORTS or above never forwards a cell.
 
 7.2 Transmit header
 -------------------
@@ -347,7 +364,7 @@ The transmit port rebuilds the header of every cell it sends:
 * the departure frame and slot, and FS when the departure slot is 0,
 * RV with port, count and lead when the credit scheduler has a new grant for
   this port as an input, or otherwise GR with a refresh of the cumulative
-  grant count for output d mod PORTS, where d is the departure slot,
+  grant count for the output named by the port's refresh pointer (9.2),
 * CV with the cumulative count of best-effort cells sent on this port,
   including this cell, modulo 2^16,
 * the CRC.
@@ -444,9 +461,17 @@ of slot t (section 4.1), with input i for output j,
 and is sent to input i in the header of the cell departing from port i in
 slot t - G. The state used for slot t + 1 includes every grant of slot t.
 
-A cell departing from port i in slot d = t - G without a new grant carries a
-refresh (GR) of the cumulative grant count of pair (i, d mod PORTS) after the
-grants of slot t. GR is clear while that pair waits for a baseline.
+Each input i keeps a refresh pointer r(i), which ``rst_n`` sets to 0 and
+BE_RESET leaves alone. A cell departing from port i in slot d = t - G without
+a new grant carries a refresh (GR) of the cumulative grant count of pair
+(i, r(i)) after the grants of slot t, where r(i) is taken as it stands when
+slot t is processed. r(i) then advances by one modulo PORTS, whether or not
+GR is set, and a slot t that grants input i leaves it unchanged. Under full
+load every input therefore refreshes every pair within PORTS x CONTROL
+slots. GR is clear while that pair waits for a baseline. The count
+sent with a grant of slot t, the refresh count and the baseline state that
+clears GR are all taken from the state used for slot t + 1 (section 9.4),
+which holds the grants of slot t and every update used for slot t + 1.
 
 9.3 Grant lead
 --------------
@@ -456,7 +481,13 @@ before its slot and read by the crossbar four slots after it, so a 64-entry
 ring never holds two slots in one entry. Writes of GRANT_LEAD are refused
 outside that range, while best effort is enabled, while the ring holds a
 grant, and while a switch is armed or draining. Clearing CTRL.BE_ENABLE stops
-new grants, and the ring is empty G + 6 slots later (STATUS.RING_EMPTY).
+new grants. STATUS.RING_EMPTY is clear while a ring entry holds a grant, and
+from cycle c(t) + 2 of a slot t with at least one requested pair until its
+entry is written, so a grant already decided also holds back the writes
+above. A ring entry is cleared when the crossbar reads it. RING_EMPTY is set
+at the latest 8 x G + 52 cycles after the cycle in which the clear takes
+effect, because the last slot granted can have its row taken in the cycle
+before, and its entry is read 8 x G + 52 cycles after that row.
 
 9.4 Update timing
 -----------------
@@ -481,6 +512,27 @@ Grants of slot t - 1            always
 
 A header update is a request count (RV) or a credit count (CV) in a good
 header received in SYNC, whatever the cell's type, stamp or window.
+
+The grants of slot t are applied in cycle c(t + 1), after every other update
+used for slot t + 1. A request count used for slot t + 1 but not for slot t is
+therefore checked against the grant count before the grants of slot t, and a
+pool takes the window's updates, each clamped to CREDIT_INIT, before the
+grants of slot t are subtracted. A grant of slot t to input i leaves
+grant[i][j] unchanged when a BE_RESET of input i is used for slot t + 1 but
+not for slot t, so a baseline loaded in that window stands. Such a grant is
+still sent and written to the ring. An update takes effect in cycle e, which is
+n + 4 for a header update and n for the other events of the table, so it is
+used for slot t exactly when e <= c(t) - 2. Updates of one port are applied
+in the order of e, and within one cycle in the order CREDIT_INIT write or
+BE_RESET, header update, refund. A refund that would raise a pool above
+CREDIT_INIT is clamped and raises the credit-error alarm. A header with a
+request error and a credit step error counts two request errors.
+
+The headers of one receive port are at least two cycles apart, because a
+cell has at least two beats. APB accesses complete at least two cycles apart,
+so a CREDIT_INIT write takes effect at least two cycles before a BE_ENABLE
+set that follows it, and every slot granted after the set uses the new pool.
+The scheduler relies on both spacings.
 
 10 Registers
 ============

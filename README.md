@@ -41,9 +41,9 @@ effect at a frame boundary chosen by software.
   calendar.
 - APB4 registers, per-port 32-bit event counters and interrupts. The C
   register header is `sw/eo_regs.h`.
-
-The credit scheduler for best-effort traffic is not built yet (see known
-issues).
+- A credit scheduler that keeps the cumulative request, grant and credit
+  counts, matches the free pairs of every slot with a wrapped wavefront
+  arbiter and passes the grants to the crossbar through a 64-entry ring.
 
 ## Repository
 
@@ -111,7 +111,7 @@ named in each row. Targets are the element's requirements.
 | Permutations, full 32 x 32 demand | at most 994 | at most 115 on the RTL engine (seeds 1 to 10), 109 to 118 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 30,478 from start to the last shadow write on the RTL engine (seeds 1 to 10), 29,052 to 30,857 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % (202,121 of 204,800) on the RTL engine and on the reference model, seeds 1 to 200, misses listed per row | `make engine-spacing` (RTL), `make spacing` (model, summary also in `make model-test`) |
-| Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
+| Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured | |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 122,799 cells, 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
@@ -126,15 +126,11 @@ named in each row. Targets are the element's requirements.
 
 Each entry below is a missing feature, a missed target or a test that fails.
 
-- The credit scheduler for best-effort traffic is not built. The grant ring
-  stays empty, no transmit header carries a grant or a grant-count refresh,
-  CREDIT_POOL reads zero, and target 4 is not measured. The case
-  `credit_pool` fails for this reason and is reported by `make ci` without
-  failing it.
 - The synthesis figures above predate the power-of-two level engine. Its
   pair RAM is now 32 column banks of 32 x 30 bits, which fall below the
   macro threshold of the RAM wrapper and map to flops, and `make synth` has
   not been rerun since.
+- Target 4 (best-effort fill at 50 % reserved load) is not yet measured.
 - Counter values are not yet checked against the testbench's own event
   counts. The top-level cases check only that counter accesses complete.
 - 400 MHz is not shown at full size. Before placement the worst path
