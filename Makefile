@@ -51,6 +51,7 @@ elab:
 
 include dv/tests.mk
 include dv/tb/engine/engine.mk
+include dv/tb/sched/sched.mk
 include dv/formal/formal.mk
 
 test: model-test engine-test tb-test

@@ -1,0 +1,1533 @@
+// ----------------------------------------------------------------------------
+// eo_sched_tb.sv : credit scheduler unit testbench
+// ----------------------------------------------------------------------------
+
+module eo_sched_tb #(
+    parameter int PORTS   = 32,
+    parameter int SLOTS   = 1024,
+    parameter int CONTROL = 64,
+    parameter int BEATS   = 8
+);
+
+  import eo_pkg::*;
+  import eo_sched_tb_pkg::*;
+
+  localparam int     HISTORY      = 128;
+  localparam longint POSITIONS    = longint'(SLOTS) << FRAME_W;
+  localparam int     ERROR_PRINTS = 30;
+  localparam int     ERROR_LIMIT  = 200;
+  localparam int     PULSE_WINDOW = 24;
+  localparam int     QUIET_CYCLES = 24;
+  localparam int     INIT_SETTLE  = 16;
+  localparam int     STARVE_LIMIT = 2 * PORTS;
+  localparam int     SYNC_SLOTS   = 6;
+  localparam int     QUEUE_LIMIT  = 32767;
+
+  // ==========================================================================
+  // Clock, reset and buses
+  // ==========================================================================
+
+  logic               clk;
+  logic               rst_n;
+  logic               frame_load;
+  logic [FRAME_W-1:0] frame_value;
+
+  initial clk = 1'b1;
+  always #5 clk = ~clk;
+
+  eo_timer_if timer_bus ();
+  eo_port_ctrl_if #(.PORTS(PORTS)) ctrl_bus ();
+  eo_rx_hdr_if #(.PORTS(PORTS)) header_bus ();
+  eo_cal_sched_if #(.PORTS(PORTS)) row_bus ();
+  eo_ring_if #(.PORTS(PORTS)) ring_bus ();
+  eo_grant_tx_if #(.PORTS(PORTS)) tx_bus ();
+  eo_event_if #(.PORTS(PORTS)) event_bus ();
+
+  logic                          ring_empty;
+  logic [PORTS-1:0][COUNT_W-1:0] credit_pool;
+  logic [PORTS-1:0]              credit_init_write;
+  logic [COUNT_W-1:0]            credit_init_value;
+  logic [PORTS-1:0][COUNT_W-1:0] credit_init;
+
+  // Event sources that belong to other units
+  assign event_bus.rx_good          = '0;
+  assign event_bus.rx_crc_error     = '0;
+  assign event_bus.rx_drop          = '0;
+  assign event_bus.delineation_loss = '0;
+  assign event_bus.skew_early       = '0;
+  assign event_bus.skew_late        = '0;
+  assign event_bus.sync             = '0;
+  assign event_bus.tx_data          = '0;
+  assign event_bus.tx_idle          = '0;
+  assign event_bus.missing_reserved = '0;
+  assign event_bus.unused_grant     = '0;
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+
+  eo_frame_timer #(
+      .SLOTS_PER_FRAME(SLOTS)
+  ) u_timer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_load (frame_load),
+      .frame_value(frame_value),
+      .timer      (timer_bus)
+  );
+
+  eo_credit_scheduler #(
+      .PORTS  (PORTS),
+      .SLOTS  (SLOTS),
+      .CONTROL(CONTROL)
+  ) u_scheduler (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .timer            (timer_bus),
+      .port_ctrl        (ctrl_bus),
+      .headers          (header_bus),
+      .calendar         (row_bus),
+      .ring             (ring_bus),
+      .grants           (tx_bus),
+      .events           (event_bus),
+      .ring_empty       (ring_empty),
+      .credit_pool      (credit_pool),
+      .credit_init_write(credit_init_write),
+      .credit_init_value(credit_init_value),
+      .credit_init      (credit_init)
+  );
+
+  // ==========================================================================
+  // Verdict
+  // ==========================================================================
+
+  string           test_name = "sched";
+  string           test_kind = "random";
+  longint unsigned seed      = 1;
+  longint          now;
+  int unsigned     error_count;
+  string           first_error;
+
+  function automatic void fail(string text);
+    error_count++;
+    if (first_error == "") first_error = text;
+    if (error_count <= ERROR_PRINTS)
+      $display("ERROR cycle %0d slot %0d: %s", now, now / 8, text);
+  endfunction
+
+  // ==========================================================================
+  // Testbench state
+  // ==========================================================================
+
+  sched_random rng;
+  sched_model  reference;
+  sched_model  shadow;
+
+  // Traffic knobs, per 1024 unless named otherwise
+  int  arrival_rate     = 20;
+  int  burst_max        = 4;
+  int  header_rate      = 120;
+  int  rv_rate          = 1000;
+  int  cv_rate          = 1000;
+  int  lost_rate        = 0;
+  int  absent_rate      = 0;
+  int  error_rate       = 0;
+  int  excess_rate      = 0;
+  int  toggle_rate      = 0;
+  int  be_reset_rate    = 0;
+  int  credit_delay_max = 200;
+  bit  random_timing    = 0;
+  bit  refund_jitter    = 0;
+  bit  traffic_on       = 0;
+  bit  backlog_all      = 0;
+
+  // One forced header from the scenario
+  bit               forced_valid;
+  int               forced_port;
+  int               forced_output;
+  bit               forced_credit;
+  int unsigned      forced_value;
+
+  // Register block as driven
+  bit               be_enable;
+  bit [PORTS-1:0]   rx_on;
+  bit [PORTS-1:0]   tx_on;
+  int               lead;
+  int               init_level[PORTS];
+  longint           init_write_cycle[PORTS];
+  longint           set_cycle[PORTS];
+  longint           be_off_cycle;
+  longint           reset_cycle;
+
+  // Register requests from the scenario, carried out by the cycle step
+  int               init_port_queue[$];
+  int               init_value_queue[$];
+  int               be_reset_queue[$];
+  bit               be_request_valid;
+  bit               be_request;
+  bit               lead_request_valid;
+  int               lead_request;
+  bit               port_request_valid;
+  bit [PORTS-1:0]   rx_request;
+  bit [PORTS-1:0]   tx_request;
+  bit               reset_request;
+  int               reset_length;
+  int               reset_left;
+  bit               frame_request_valid;
+  int               frame_request;
+
+  // Calendar rows, reserved bit and select per output for every slot number
+  bit [63:0]        calendar[SLOTS];
+  int               calendar_select[SLOTS][PORTS];
+
+  // Line cards
+  int unsigned      card_req[PORTS*PORTS];
+  int unsigned      card_known[PORTS*PORTS];
+  int               card_backlog[PORTS*PORTS];
+  bit               card_dirty[PORTS*PORTS];
+  int               card_next[PORTS];
+  int unsigned      card_credit[PORTS];
+  int               card_offset[PORTS];
+  int               card_sync_wait[PORTS];
+  longint           card_last_header[PORTS];
+  int unsigned      card_last_cv[PORTS];
+  int               card_off_slots[PORTS];
+  longint           credit_due[PORTS][$];
+  longint           refund_due[PORTS][$];
+  longint           pool_activity[PORTS];
+
+  // Expectations, indexed by absolute slot modulo HISTORY with a tag
+  longint           departure_tag[HISTORY];
+  slot_context_t    departure_context[HISTORY];
+  longint           tx_tag[HISTORY];
+  tx_fields_t       tx_expect[HISTORY][PORTS];
+  slot_context_t    last_take;
+  bit               last_take_valid;
+  longint           ring_tag[HISTORY];
+  int               ring_input[HISTORY][PORTS];
+  longint           sent_tag[HISTORY];
+  bit               sent_cell[HISTORY][PORTS];
+
+  typedef struct {
+    longint write_start;
+    longint write_end;
+    longint clear_start;
+    longint clear_end;
+  } occupancy_t;
+  occupancy_t       occupancy[$];
+
+  // Error pulses, expected windows and observed cycles per port and kind
+  longint           expect_request[PORTS][$];
+  longint           expect_credit[PORTS][$];
+  longint           seen_request[PORTS][$];
+  longint           seen_credit[PORTS][$];
+
+  // Fairness
+  longint           starve_start[PORTS*PORTS];
+  longint           pair_grants[PORTS*PORTS];
+  longint           longest_wait;
+
+  // Statistics
+  longint           strobe_checks;
+  longint           ring_checks;
+  longint           pool_checks;
+  longint           grant_total;
+  longint           refund_total;
+  longint           request_errors;
+  longint           credit_errors;
+  longint           free_pairs_offered;
+  longint           slots_taken;
+  longint           resets_done;
+
+  function automatic int pair(int input_port, int output_port);
+    return input_port * PORTS + output_port;
+  endfunction
+
+  function automatic int unsigned wrap(longint value);
+    return int'(value & longint'(COUNT_MASK));
+  endfunction
+
+  // ==========================================================================
+  // Calendar
+  // ==========================================================================
+  // Reserved pairs in one row permute one set of ports, so a port reserved
+  // as output is also reserved as input. The scheduler interface carries a
+  // single reserved vector and this keeps every reading of it equal.
+
+  function automatic void make_calendar(int kind);
+    int order[PORTS];
+    int swap_index;
+    int swap_value;
+    int members[$];
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      calendar[slot] = '0;
+      for (int port = 0; port < PORTS; port++) order[port] = port;
+      for (int port = PORTS - 1; port > 0; port--) begin
+        swap_index        = int'(rng.below(port + 1));
+        swap_value        = order[port];
+        order[port]       = order[swap_index];
+        order[swap_index] = swap_value;
+      end
+      case (kind)
+        1: for (int port = 0; port < PORTS / 2; port++) calendar[slot][order[port]] = 1'b1;
+        2: for (int port = 0; port < PORTS / 2; port++)
+             calendar[slot][(slot % 2) * (PORTS / 2) + port] = 1'b1;
+        3: for (int port = 0; port < PORTS; port++) calendar[slot][port] = rng.chance(256);
+        default: ;
+      endcase
+
+      // Selects permute the reserved set among itself, and the free outputs
+      // carry selects of free inputs as a stuffed row does
+      members.delete();
+      for (int port = 0; port < PORTS; port++) begin
+        if (calendar[slot][port]) members.push_back(port);
+      end
+      members.shuffle();
+      for (int port = 0; port < PORTS; port++) begin
+        calendar_select[slot][port] = port;
+        if (calendar[slot][port]) calendar_select[slot][port] = members.pop_front();
+      end
+    end
+  endfunction
+
+  function automatic bit [63:0] reserved_inputs(int slot);
+    bit [63:0] inputs = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (calendar[slot][port] && calendar_select[slot][port] < PORTS)
+        inputs[calendar_select[slot][port]] = 1'b1;
+    end
+    return inputs;
+  endfunction
+
+  // ==========================================================================
+  // Line cards
+  // ==========================================================================
+
+  function automatic void add_cells(int index, int cells);
+    int unsigned queued = (card_req[index] - card_known[index]) & COUNT_MASK;
+    int          room;
+    room = queued >= HALF_RANGE ? 0 : QUEUE_LIMIT - int'(queued);
+    if (cells <= room) begin
+      card_req[index] = wrap(longint'(card_req[index]) + cells);
+    end else begin
+      card_req[index]     = wrap(longint'(card_req[index]) + room);
+      card_backlog[index] += cells - room;
+    end
+    card_dirty[index] = 1;
+  endfunction
+
+  // A forced report that moves the count forward is taken over by the line
+  // card, with the cells it claims drawn from its backlog
+  function automatic void adopt_report(int index, int unsigned value);
+    int unsigned step = (value - card_req[index]) & COUNT_MASK;
+    if (step == 0 || step >= HALF_RANGE) return;
+    card_req[index]     = value;
+    card_backlog[index] = card_backlog[index] > int'(step) ? card_backlog[index] - int'(step) : 0;
+  endfunction
+
+  function automatic void refill_from_backlog(int index);
+    int cells = card_backlog[index];
+    if (cells > 0) begin
+      card_backlog[index] = 0;
+      add_cells(index, cells);
+    end
+  endfunction
+
+  // A grant or refresh seen by line card i in a transmit header. A gap in the
+  // grant count means grants were lost, and their cells are requested again.
+  function automatic bit card_grant(int input_port, int output_port, int unsigned count);
+    int          index  = pair(input_port, output_port);
+    int unsigned step   = (count - card_known[index]) & COUNT_MASK;
+    int unsigned queued = (card_req[index] - card_known[index]) & COUNT_MASK;
+    bit          sends;
+    if (step == 0 || step >= HALF_RANGE) begin
+      card_known[index] = count;
+      card_req[index]   = count;
+      card_dirty[index] = 1;
+      return 0;
+    end
+    card_req[index]   = wrap(longint'(card_req[index]) + step - 1);
+    sends             = queued >= 1 && queued < HALF_RANGE;
+    card_known[index] = count;
+    if (!sends) card_req[index] = count;
+    if (step > 1 || !sends) card_dirty[index] = 1;
+    refill_from_backlog(index);
+    return sends;
+  endfunction
+
+  function automatic void card_refresh(int input_port, int output_port, int unsigned count);
+    int          index  = pair(input_port, output_port);
+    int unsigned step   = (count - card_known[index]) & COUNT_MASK;
+    int unsigned queued = (card_req[index] - card_known[index]) & COUNT_MASK;
+    if (step == 0) return;
+    if (step < HALF_RANGE) begin
+      card_req[index] = wrap(longint'(card_req[index]) + step);
+    end else begin
+      if (queued >= HALF_RANGE) queued = 0;
+      card_req[index] = wrap(longint'(count) + queued);
+    end
+    card_known[index] = count;
+    card_dirty[index] = 1;
+    refill_from_backlog(index);
+  endfunction
+
+  function automatic int card_pick(int input_port);
+    int output_port;
+    for (int step = 0; step < PORTS; step++) begin
+      output_port = (card_next[input_port] + step) % PORTS;
+      if (card_dirty[pair(input_port, output_port)]) begin
+        card_next[input_port] = (output_port + 1) % PORTS;
+        return output_port;
+      end
+    end
+    output_port            = card_next[input_port];
+    card_next[input_port]  = (output_port + 1) % PORTS;
+    return output_port;
+  endfunction
+
+  function automatic void init_cards();
+    int unsigned base;
+    for (int port = 0; port < PORTS; port++) begin
+      card_next[port]        = int'(rng.below(PORTS));
+      card_credit[port]      = rng.below(65536);
+      card_offset[port]      = int'(rng.below(25));
+      card_sync_wait[port]   = 0;
+      card_last_header[port] = -100;
+      card_last_cv[port]     = card_credit[port] ^ 1;
+      card_off_slots[port]   = 0;
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        base                                 = rng.below(65536);
+        card_known[pair(port, output_port)]   = base;
+        card_req[pair(port, output_port)]     = wrap(longint'(base) + rng.below(3));
+        card_backlog[pair(port, output_port)] = 0;
+        card_dirty[pair(port, output_port)]   = 1;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Events into both models
+  // ==========================================================================
+
+  function automatic void post(event_kind_e kind, int port, int target, int unsigned value,
+                               int delay);
+    sched_event_t update;
+    update = '{effective: now + delay, cycle: now, kind: kind, port: port, target: target,
+               value: value};
+    reference.push(update);
+    shadow.push(update);
+  endfunction
+
+  function automatic void collect_errors();
+    error_event_t error;
+    while (reference.errors.size() > 0) begin
+      error = reference.errors.pop_front();
+      if (error.kind == ERR_REQUEST) expect_request[error.port].push_back(error.cycle);
+      else expect_credit[error.port].push_back(error.cycle);
+    end
+  endfunction
+
+  // Matches pulses in order against events whose window is [cycle + 1,
+  // cycle + PULSE_WINDOW]. A pulse is called unexpected only once every
+  // event that could explain it has been applied to the model.
+  function automatic void match_pulses(bit credit_kind, int port, bit flush);
+    string name = credit_kind ? "credit_error" : "request_error";
+    longint expected;
+    longint seen;
+    forever begin
+      expected = -1;
+      seen     = -1;
+      if (credit_kind) begin
+        if (expect_credit[port].size() > 0) expected = expect_credit[port][0];
+        if (seen_credit[port].size() > 0) seen = seen_credit[port][0];
+      end else begin
+        if (expect_request[port].size() > 0) expected = expect_request[port][0];
+        if (seen_request[port].size() > 0) seen = seen_request[port][0];
+      end
+      if (expected >= 0 && seen >= 0 && seen > expected && seen <= expected + PULSE_WINDOW) begin
+        drop_expected(credit_kind, port);
+        drop_seen(credit_kind, port);
+      end else if (expected >= 0 && (seen < 0 || seen > expected + PULSE_WINDOW) &&
+                   (flush || now > expected + PULSE_WINDOW)) begin
+        fail($sformatf("%s on port %0d missing for the update of cycle %0d", name, port,
+                       expected));
+        drop_expected(credit_kind, port);
+      end else if (seen >= 0 && (expected < 0 || seen <= expected) &&
+                   (flush || now > seen + 16)) begin
+        fail($sformatf("%s on port %0d in cycle %0d matches no ignored update", name, port,
+                       seen));
+        drop_seen(credit_kind, port);
+      end else begin
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void drop_expected(bit credit_kind, int port);
+    if (credit_kind) void'(expect_credit[port].pop_front());
+    else void'(expect_request[port].pop_front());
+  endfunction
+
+  function automatic void drop_seen(bit credit_kind, int port);
+    if (credit_kind) void'(seen_credit[port].pop_front());
+    else void'(seen_request[port].pop_front());
+  endfunction
+
+  // ==========================================================================
+  // Checks on the grants of one slot
+  // ==========================================================================
+
+  function automatic string refusal(int input_port, int output_port, slot_context_t info);
+    int index = pair(input_port, output_port);
+    if (info.control) return "control slot";
+    if (!info.be_enable) return "best effort disabled";
+    if (info.reserved_input[input_port]) return "input reserved";
+    if (info.reserved[output_port]) return "output reserved";
+    if (!info.schedulable[input_port]) return "input not schedulable";
+    if (!info.schedulable[output_port]) return "output not schedulable";
+    if (shadow.waiting[index]) return "pair waits for a baseline";
+    if (shadow.outstanding(input_port, output_port) == 0) return "granted beyond its outstanding count";
+    if (shadow.pool[output_port] == 0) return "output pool empty";
+    return "not requested";
+  endfunction
+
+  // The shadow follows the unit's own grants, so these checks hold for any
+  // maximal matching and do not depend on the reference arbitration
+  function automatic void check_grants(slot_context_t info, int unit_output[]);
+    bit output_used[PORTS];
+    int output_port;
+    int index;
+    int start_diagonal = info.slot % PORTS;
+
+    shadow.take_slot(info);
+    foreach (output_used[port]) output_used[port] = 0;
+
+    // Legal grants
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      output_port = unit_output[input_port];
+      if (output_port < 0) continue;
+      if (output_port >= PORTS) begin
+        fail($sformatf("slot %0d: grant to input %0d names output %0d", info.slot_index,
+                       input_port, output_port));
+        unit_output[input_port] = -1;
+        continue;
+      end
+      if (output_used[output_port]) begin
+        fail($sformatf("slot %0d: output %0d granted twice", info.slot_index, output_port));
+        unit_output[input_port] = -1;
+        continue;
+      end
+      output_used[output_port] = 1;
+      if (!shadow.requested[pair(input_port, output_port)])
+        fail($sformatf("slot %0d: pair (%0d, %0d) granted, %s", info.slot_index, input_port,
+                       output_port, refusal(input_port, output_port, info)));
+    end
+
+    // Maximal matching
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      if (unit_output[input_port] >= 0) continue;
+      for (output_port = 0; output_port < PORTS; output_port++) begin
+        if (shadow.requested[pair(input_port, output_port)] && !output_used[output_port])
+          fail($sformatf("slot %0d: pair (%0d, %0d) requested with input and output unmatched",
+                         info.slot_index, input_port, output_port));
+      end
+    end
+
+    // Round robin, start diagonal and starvation bound
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      output_port = (input_port + start_diagonal) % PORTS;
+      if (shadow.requested[pair(input_port, output_port)] &&
+          unit_output[input_port] != output_port)
+        fail($sformatf("slot %0d: pair (%0d, %0d) on the start diagonal not granted",
+                       info.slot_index, input_port, output_port));
+    end
+    if (!info.control) begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        for (output_port = 0; output_port < PORTS; output_port++) begin
+          index = pair(input_port, output_port);
+          if (unit_output[input_port] == output_port || !shadow.requested[index]) begin
+            starve_start[index] = -1;
+          end else begin
+            if (starve_start[index] < 0) starve_start[index] = info.slot_index;
+            if (info.slot_index - starve_start[index] + 1 > longest_wait)
+              longest_wait = info.slot_index - starve_start[index] + 1;
+            if (info.slot_index - starve_start[index] + 1 == STARVE_LIMIT)
+              fail($sformatf("slot %0d: pair (%0d, %0d) requested for %0d slots without a grant",
+                             info.slot_index, input_port, output_port, STARVE_LIMIT));
+          end
+        end
+      end
+    end
+
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      if (unit_output[input_port] >= 0)
+        pair_grants[pair(input_port, unit_output[input_port])]++;
+    end
+    shadow.set_match(unit_output);
+    shadow.hold_grants();
+  endfunction
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+
+  // Grant fields for departure slot d, in cycle T(d) - 5
+  function automatic void check_strobe();
+    longint        departure = now / 8 + 1;
+    int            slot_entry = int'(departure % HISTORY);
+    slot_context_t info;
+    tx_fields_t    expected;
+    int            unit_output[] = new[PORTS];
+    longint        grant_slot;
+    int            entry;
+    bit            seen;
+
+    foreach (unit_output[port]) unit_output[port] = -1;
+    if (departure_tag[slot_entry] != departure) begin
+      if (tx_bus.strobe && (tx_bus.grant != '0 || tx_bus.refresh != '0))
+        fail($sformatf("departure %0d has no scheduled slot but carries grant %h refresh %h",
+                       departure, tx_bus.grant, tx_bus.refresh));
+      return;
+    end
+    info = departure_context[slot_entry];
+    if (tx_tag[slot_entry] != departure) begin
+      fail($sformatf("no header fields computed for departure %0d", departure));
+    end else if (!tx_bus.strobe) begin
+      fail($sformatf("grant strobe missing for departure %0d", departure));
+    end else begin
+      strobe_checks++;
+      for (int port = 0; port < PORTS; port++) begin
+        expected = tx_expect[slot_entry][port];
+        if (tx_bus.grant[port] != expected.grant || tx_bus.refresh[port] != expected.refresh) begin
+          fail($sformatf("departure %0d port %0d: grant %0d refresh %0d, expected %0d %0d (%s %0d)",
+                         departure, port, tx_bus.grant[port], tx_bus.refresh[port],
+                         expected.grant, expected.refresh,
+                         expected.grant || expected.refresh ? "output" : "none", expected.port));
+        end else if (expected.grant && (int'(tx_bus.port[port]) != expected.port ||
+                     int'(tx_bus.count[port]) != expected.count ||
+                     int'(tx_bus.lead[port]) != expected.lead)) begin
+          fail($sformatf("departure %0d input %0d: grant port %0d count %0d lead %0d, expected %0d %0d %0d",
+                         departure, port, tx_bus.port[port], tx_bus.count[port], tx_bus.lead[port],
+                         expected.port, expected.count, expected.lead));
+        end else if (expected.refresh && (int'(tx_bus.port[port]) != expected.port ||
+                     int'(tx_bus.count[port]) != expected.count)) begin
+          fail($sformatf("departure %0d input %0d: refresh port %0d count %0d, expected %0d %0d",
+                         departure, port, tx_bus.port[port], tx_bus.count[port], expected.port,
+                         expected.count));
+        end
+        if (tx_bus.grant[port]) unit_output[port] = int'(tx_bus.port[port]);
+      end
+    end
+
+    check_grants(info, unit_output);
+    if (!tx_bus.strobe) return;
+
+    // Line cards read the headers of departure d
+    grant_slot = departure + info.lead;
+    entry      = int'(grant_slot % HISTORY);
+    if (sent_tag[entry] != grant_slot) begin
+      sent_tag[entry] = grant_slot;
+      for (int port = 0; port < PORTS; port++) sent_cell[entry][port] = 0;
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      seen = tx_on[port] && !rng.chance(lost_rate);
+      if (!seen) continue;
+      if (tx_bus.grant[port] && int'(tx_bus.port[port]) < PORTS)
+        sent_cell[entry][port] = card_grant(port, int'(tx_bus.port[port]), tx_bus.count[port]);
+      else if (tx_bus.refresh[port] && int'(tx_bus.port[port]) < PORTS)
+        card_refresh(port, int'(tx_bus.port[port]), tx_bus.count[port]);
+    end
+  endfunction
+
+  // Ring entry of slot t, returned in cycle T(t) + 35, and the crossbar's
+  // decision on every grant in it
+  function automatic void check_ring();
+    longint grant_slot = now / 8 - 4;
+    int     entry = int'(grant_slot % HISTORY);
+    int     expected;
+    int     input_port;
+    bit     present;
+    longint refund_at;
+
+    if (grant_slot < 0) return;
+    ring_checks++;
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      expected = ring_tag[entry] == grant_slot ? ring_input[entry][output_port] : -1;
+      if (ring_bus.grant_valid[output_port] != (expected >= 0) ||
+          (expected >= 0 && int'(ring_bus.grant_select[output_port]) != expected))
+        fail($sformatf("ring entry of slot %0d output %0d: valid %0d input %0d, expected %s %0d",
+                       grant_slot, output_port, ring_bus.grant_valid[output_port],
+                       ring_bus.grant_select[output_port], expected >= 0 ? "input" : "none",
+                       expected));
+      if (!ring_bus.grant_valid[output_port]) continue;
+
+      input_port = int'(ring_bus.grant_select[output_port]);
+      present    = input_port < PORTS && sent_tag[entry] == grant_slot &&
+                   sent_cell[entry][input_port] && tx_on[output_port] && rx_on[input_port] &&
+                   !rng.chance(absent_rate);
+      if (present) begin
+        credit_due[output_port].push_back(now + 13 + longint'(rng.below(credit_delay_max + 1)));
+      end else begin
+        refund_at = refund_jitter ? now + 1 + longint'(rng.below(16)) : now + 6;
+        if (refund_due[output_port].size() > 0 &&
+            refund_due[output_port][refund_due[output_port].size()-1] >= refund_at)
+          refund_at = refund_due[output_port][refund_due[output_port].size()-1] + 1;
+        refund_due[output_port].push_back(refund_at);
+      end
+    end
+  endfunction
+
+  // Outside the write and clear windows of every entry holding a grant,
+  // RING_EMPTY must match the model exactly
+  function automatic void check_ring_empty();
+    bit must_empty = 1;
+    bit must_hold  = 0;
+    while (occupancy.size() > 0 && occupancy[0].clear_end < now) void'(occupancy.pop_front());
+    foreach (occupancy[k]) begin
+      if (now >= occupancy[k].write_start && now <= occupancy[k].clear_end) must_empty = 0;
+      if (now > occupancy[k].write_end && now < occupancy[k].clear_start) must_hold = 1;
+    end
+    if (must_empty && !ring_empty) fail("ring_empty low with no grant in the ring");
+    if (must_hold && ring_empty) fail("ring_empty high with a grant in the ring");
+    if (!be_enable && be_off_cycle > reset_cycle && now >= be_off_cycle + 8 * (lead + 7) &&
+        !ring_empty)
+      fail($sformatf("ring not empty %0d slots after best effort was disabled", lead + 7));
+  endfunction
+
+  function automatic void check_pools();
+    int value;
+    for (int port = 0; port < PORTS; port++) begin
+      value = int'(credit_pool[port]);
+      if (value > init_level[port] && now > init_write_cycle[port] + INIT_SETTLE)
+        fail($sformatf("pool %0d is %0d, above CREDIT_INIT %0d", port, value, init_level[port]));
+      if (now - pool_activity[port] >= QUIET_CYCLES && !reference.pool_pending(port)) begin
+        pool_checks++;
+        if (value != reference.pool[port])
+          fail($sformatf("pool %0d is %0d, expected %0d", port, value, reference.pool[port]));
+      end
+    end
+  endfunction
+
+  function automatic void check_timer();
+    if (int'(timer_bus.cycle) != int'(now % 8))
+      fail($sformatf("timer cycle %0d, testbench count %0d", timer_bus.cycle, now % 8));
+  endfunction
+
+  function automatic void monitor();
+    check_timer();
+    if (tx_bus.strobe && timer_bus.cycle != 3)
+      fail($sformatf("grant strobe in cycle %0d of a slot", timer_bus.cycle));
+    if (timer_bus.cycle == 3) begin
+      check_strobe();
+      check_ring();
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      if (event_bus.request_error[port]) begin
+        seen_request[port].push_back(now);
+        request_errors++;
+      end
+      if (event_bus.credit_error[port]) begin
+        seen_credit[port].push_back(now);
+        credit_errors++;
+      end
+      match_pulses(0, port, 0);
+      match_pulses(1, port, 0);
+    end
+    check_pools();
+    check_ring_empty();
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  function automatic longint timer_position();
+    return longint'(timer_bus.frame) * SLOTS + longint'(timer_bus.slot);
+  endfunction
+
+  // Row t = timer slot + G + 3, in cycle 6
+  function automatic void take_row();
+    slot_context_t info;
+    longint        position = (timer_position() + lead + 3) % POSITIONS;
+    longint        departure;
+    int            entry;
+    bit            any_grant = 0;
+
+    info.slot_index     = now / 8 + lead + 3;
+    info.take_cycle     = now;
+    info.slot           = int'(position % SLOTS);
+    info.position_index = int'(position % GRANT_RING_SLOTS);
+    info.control        = info.slot % CONTROL == 0;
+    info.be_enable      = be_enable;
+    info.lead           = lead;
+    info.reserved       = calendar[info.slot];
+    info.reserved_input = reserved_inputs(info.slot);
+    info.schedulable    = '0;
+    for (int port = 0; port < PORTS; port++) info.schedulable[port] = rx_on[port] && tx_on[port];
+
+    row_bus.row_valid = 1'b1;
+    row_bus.frame     = FRAME_W'(position / SLOTS);
+    row_bus.slot      = SLOT_W'(info.slot);
+    row_bus.control   = info.control;
+    row_bus.reserved  = PORTS'(info.reserved);
+
+    // Window and grants of the slot before, then its header fields
+    reference.take_slot(info);
+    collect_errors();
+    if (last_take_valid) begin
+      departure = last_take.slot_index - last_take.lead;
+      entry     = int'(departure % HISTORY);
+      tx_tag[entry] = departure;
+      for (int port = 0; port < PORTS; port++)
+        tx_expect[entry][port] = reference.tx_fields(last_take, port);
+    end
+    last_take       = info;
+    last_take_valid = 1;
+
+    reference.match(info);
+    reference.hold_grants();
+    slots_taken++;
+    for (int port = 0; port < PORTS; port++) begin
+      if (reference.free_input[port]) free_pairs_offered++;
+    end
+
+    entry = int'(info.slot_index % HISTORY);
+    ring_tag[entry] = info.slot_index;
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      ring_input[entry][output_port] = reference.input_of_output[output_port];
+      if (reference.input_of_output[output_port] >= 0) begin
+        any_grant = 1;
+        grant_total++;
+        if (pool_activity[output_port] < now + 16) pool_activity[output_port] = now + 16;
+      end
+    end
+    if (any_grant)
+      occupancy.push_back('{write_start: now + 2, write_end: now + 11,
+                            clear_start: info.slot_index * 8 + 34,
+                            clear_end: info.slot_index * 8 + 37});
+
+    departure = info.slot_index - lead;
+    entry     = int'(departure % HISTORY);
+    departure_tag[entry]     = departure;
+    departure_context[entry] = info;
+  endfunction
+
+  function automatic void send_header(int port);
+    int          output_port;
+    int          index;
+    bit          request_on;
+    bit          credit_on;
+    int unsigned request_value;
+    int unsigned credit_value;
+    int          fault = -1;
+
+    request_on  = rng.chance(rv_rate);
+    credit_on   = rng.chance(cv_rate);
+    output_port = card_pick(port);
+    index       = pair(port, output_port);
+    request_value = card_req[index];
+    credit_value  = card_credit[port];
+    if (request_on) card_dirty[index] = 0;
+
+    // Faults a line card must never send, and a credit excess
+    if (forced_valid && port == forced_port) fault = 4;
+    else if (rng.chance(error_rate)) fault = int'(rng.below(3));
+    else if (rng.chance(excess_rate)) fault = 3;
+    case (fault)
+      0: if (!reference.waiting[index]) begin
+        request_on    = 1;
+        request_value = wrap(longint'(reference.req[index]) - rng.range(1, HALF_RANGE));
+        card_dirty[index] = 1;
+      end
+      1: if (!reference.waiting[index]) begin
+        request_on    = 1;
+        request_value = wrap(longint'(reference.granted[index]) + HALF_RANGE + rng.below(HALF_RANGE));
+        card_dirty[index] = 1;
+      end
+      2: if (!reference.credit_waiting[port]) begin
+        credit_on    = 1;
+        credit_value = wrap(longint'(reference.credit_base[port]) - rng.range(1, HALF_RANGE));
+      end
+      3: begin
+        credit_on         = 1;
+        card_credit[port] = wrap(longint'(card_credit[port]) + init_level[port] + 1 + rng.below(64));
+        credit_value      = card_credit[port];
+      end
+      4: begin
+        forced_valid = 0;
+        request_on   = !forced_credit;
+        credit_on    = forced_credit;
+        if (forced_credit) begin
+          credit_value = forced_value;
+          if (((forced_value - card_credit[port]) & COUNT_MASK) < HALF_RANGE)
+            card_credit[port] = forced_value;
+        end else begin
+          output_port   = forced_output;
+          index         = pair(port, output_port);
+          request_value = forced_value;
+          adopt_report(index, forced_value);
+        end
+      end
+      default: ;
+    endcase
+
+    header_bus.valid[port]         = 1'b1;
+    header_bus.request_valid[port] = request_on;
+    header_bus.request_port[port]  = PORT_W'(output_port);
+    header_bus.request_count[port] = COUNT_W'(request_value);
+    header_bus.credit_valid[port]  = credit_on;
+    header_bus.credit_count[port]  = COUNT_W'(credit_value);
+    card_last_header[port] = now;
+
+    if (request_on) post(EV_REQUEST, port, output_port, request_value, 2);
+    if (credit_on) begin
+      post(EV_CREDIT, port, 0, credit_value, 2);
+      if (credit_value != card_last_cv[port]) pool_activity[port] = now;
+      card_last_cv[port] = credit_value;
+    end
+  endfunction
+
+  function automatic void drive_headers();
+    bit due;
+    for (int port = 0; port < PORTS; port++) begin
+      if (!rx_on[port] || card_sync_wait[port] > 0) continue;
+      if (random_timing)
+        due = now - card_last_header[port] >= BEATS && rng.chance(header_rate);
+      else
+        due = now >= 9 + card_offset[port] && (now - 9 - card_offset[port]) % 8 == 0;
+      if (due) send_header(port);
+    end
+  endfunction
+
+  // New cells, credit returns, port changes and resets once per slot
+  function automatic void slot_start();
+    int index;
+    int unsigned queued;
+
+    for (int port = 0; port < PORTS; port++) begin
+      if (card_sync_wait[port] > 0) card_sync_wait[port]--;
+    end
+    if (traffic_on) begin
+      for (index = 0; index < PORTS * PORTS; index++) begin
+        if (backlog_all) begin
+          queued = (card_req[index] - card_known[index]) & COUNT_MASK;
+          if (queued < 8 || queued >= HALF_RANGE) add_cells(index, 8);
+        end else if (rng.chance(arrival_rate)) begin
+          add_cells(index, int'(rng.range(1, burst_max)));
+        end
+      end
+    end
+
+    // Enables change only in cycle 0, so T(d) - 5 and T(d) - 1 agree
+    if (port_request_valid) begin
+      port_request_valid = 0;
+      for (int port = 0; port < PORTS; port++) set_port(port, rx_request[port], tx_request[port]);
+    end
+    if (toggle_rate > 0) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (card_off_slots[port] > 0) begin
+          card_off_slots[port]--;
+          if (card_off_slots[port] == 0) set_port(port, 1, 1);
+        end else if (rng.chance(toggle_rate)) begin
+          card_off_slots[port] = int'(rng.range(1, 3 * PORTS));
+          case (rng.below(3))
+            0: set_port(port, 0, 1);
+            1: set_port(port, 1, 0);
+            default: set_port(port, 0, 0);
+          endcase
+        end
+      end
+    end
+    if (be_reset_rate > 0 && rng.chance(be_reset_rate))
+      be_reset_queue.push_back(int'(rng.below(PORTS)));
+  endfunction
+
+  function automatic void set_port(int port, bit rx, bit tx);
+    if (rx && !rx_on[port]) card_sync_wait[port] = SYNC_SLOTS;
+    rx_on[port] = rx;
+    tx_on[port] = tx;
+    ctrl_bus.rx_active[port] = rx;
+    ctrl_bus.tx_active[port] = tx;
+  endfunction
+
+  // CREDIT_INIT writes and best-effort resets never share their effective
+  // cycle with another update of the same port
+  function automatic bit set_allowed(int port);
+    return card_last_header[port] != now - 1 && set_cycle[port] != now;
+  endfunction
+
+  function automatic void drive_registers();
+    int port;
+    if (be_request_valid) begin
+      be_request_valid = 0;
+      if (be_enable && !be_request) be_off_cycle = now;
+      be_enable = be_request;
+      ctrl_bus.be_enable = be_request;
+    end
+    if (lead_request_valid) begin
+      lead_request_valid = 0;
+      lead = lead_request;
+      ctrl_bus.grant_lead = LEAD_W'(lead_request);
+    end
+    if (init_port_queue.size() > 0 && set_allowed(init_port_queue[0])) begin
+      port = init_port_queue.pop_front();
+      credit_init_write[port] = 1'b1;
+      credit_init_value       = COUNT_W'(init_value_queue[0]);
+      init_level[port]       = init_value_queue.pop_front();
+      init_write_cycle[port] = now;
+      set_cycle[port]        = now;
+      pool_activity[port]    = now;
+      post(EV_INIT, port, 0, init_level[port], 1);
+    end
+    if (be_reset_queue.size() > 0 && set_allowed(be_reset_queue[0])) begin
+      port = be_reset_queue.pop_front();
+      ctrl_bus.be_reset[port] = 1'b1;
+      set_cycle[port]     = now;
+      pool_activity[port] = now;
+      post(EV_BE_RESET, port, 0, 0, 1);
+    end
+    if (frame_request_valid) begin
+      frame_request_valid = 0;
+      frame_load  = 1'b1;
+      frame_value = FRAME_W'(frame_request);
+    end
+  endfunction
+
+  function automatic void drive_refunds();
+    for (int port = 0; port < PORTS; port++) begin
+      if (refund_due[port].size() > 0 && refund_due[port][0] <= now) begin
+        if (set_cycle[port] == now - 1) begin
+          refund_due[port][0] = now + 1;
+        end else begin
+          void'(refund_due[port].pop_front());
+          ring_bus.refund[port] = 1'b1;
+          pool_activity[port] = now;
+          refund_total++;
+          post(EV_REFUND, port, 0, 0, 0);
+        end
+      end
+      while (credit_due[port].size() > 0 && credit_due[port][0] <= now) begin
+        void'(credit_due[port].pop_front());
+        card_credit[port] = wrap(longint'(card_credit[port]) + 1);
+      end
+    end
+  endfunction
+
+  function automatic void clear_pulses();
+    header_bus.valid         = '0;
+    header_bus.request_valid = '0;
+    header_bus.credit_valid  = '0;
+    row_bus.row_valid        = 1'b0;
+    ring_bus.read            = 1'b0;
+    ring_bus.refund          = '0;
+    ctrl_bus.be_reset        = '0;
+    credit_init_write        = '0;
+    frame_load               = 1'b0;
+  endfunction
+
+  function automatic void drive_levels();
+    for (int port = 0; port < PORTS; port++) credit_init[port] <= COUNT_W'(init_level[port]);
+  endfunction
+
+  function automatic void stimulus();
+    clear_pulses();
+    drive_inputs();
+  endfunction
+
+  function automatic void drive_inputs();
+    if (now % 8 == 0) slot_start();
+    drive_registers();
+    drive_refunds();
+    drive_headers();
+    if (timer_bus.cycle == 2 && now >= 32) begin
+      ring_bus.read  = 1'b1;
+      ring_bus.index = RING_W'((timer_position() - 4 + POSITIONS) % GRANT_RING_SLOTS);
+    end
+    if (timer_bus.cycle == 6) take_row();
+  endfunction
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  // The register block and the crossbar are reset with the unit. Line cards
+  // keep their counts, so every pair is baselined again afterwards.
+
+  function automatic void register_reset();
+    be_enable = 0;
+    lead      = GRANT_LEAD_RESET;
+    rx_on     = '0;
+    tx_on     = '0;
+    ctrl_bus.be_enable  = 1'b0;
+    ctrl_bus.grant_lead = LEAD_W'(GRANT_LEAD_RESET);
+    ctrl_bus.rx_active  = '0;
+    ctrl_bus.tx_active  = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      init_level[port]       = 0;
+      init_write_cycle[port] = -100;
+      set_cycle[port]        = -100;
+      pool_activity[port]    = 0;
+      card_off_slots[port]   = 0;
+      card_last_header[port] = -100;
+      refund_due[port].delete();
+      expect_request[port].delete();
+      expect_credit[port].delete();
+      seen_request[port].delete();
+      seen_credit[port].delete();
+    end
+    init_port_queue.delete();
+    init_value_queue.delete();
+    be_reset_queue.delete();
+    be_request_valid   = 0;
+    lead_request_valid = 0;
+    port_request_valid = 0;
+    occupancy.delete();
+    for (int entry = 0; entry < HISTORY; entry++) begin
+      departure_tag[entry] = -1;
+      tx_tag[entry]        = -1;
+      ring_tag[entry]      = -1;
+      sent_tag[entry]      = -1;
+    end
+    foreach (starve_start[index]) starve_start[index] = -1;
+    reference.reset();
+    shadow.reset();
+    last_take_valid = 0;
+    be_off_cycle = -1;
+    reset_cycle  = 0;
+  endfunction
+
+  function automatic void flush_pulses();
+    for (int port = 0; port < PORTS; port++) begin
+      match_pulses(0, port, 1);
+      match_pulses(1, port, 1);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cycle step
+  // ==========================================================================
+  // Runs at the falling edge: outputs of the cycle are read first, then the
+  // inputs for the same cycle are driven.
+
+  bit running;
+
+  bit started;
+
+  always @(negedge clk) begin
+    if (running && !started) begin
+      started = 1;
+      rst_n = 1'b0;
+      frame_load  = 1'b0;
+      frame_value = '0;
+      header_bus.request_port  = '0;
+      header_bus.request_count = '0;
+      header_bus.credit_count  = '0;
+      row_bus.frame            = '0;
+      row_bus.slot             = '0;
+      row_bus.control          = 1'b0;
+      row_bus.reserved         = '0;
+      ring_bus.index           = '0;
+      credit_init_value        = '0;
+      register_reset();
+      clear_pulses();
+      drive_levels();
+      reset_left = 4;
+    end else if (running) begin
+      if (reset_request && rst_n) begin
+        reset_request = 0;
+        reset_left    = reset_length;
+        flush_pulses();
+        rst_n = 1'b0;
+        clear_pulses();
+        resets_done++;
+      end else if (!rst_n) begin
+        reset_left--;
+        if (reset_left == 0) begin
+          rst_n = 1'b1;
+          now = 0;
+          register_reset();
+          clear_pulses();
+          first_cycle_accesses();
+          drive_inputs();
+          drive_levels();
+        end
+      end else begin
+        now++;
+        monitor();
+        stimulus();
+        drive_levels();
+      end
+    end
+  end
+
+  // Accesses in the first cycle after rst_n: a CREDIT_INIT write, a
+  // best-effort reset and header updates on two ports
+  function automatic void first_cycle_accesses();
+    if (resets_done == 0) return;
+    init_port_queue.push_back(0);
+    init_value_queue.push_back(int'(rng.range(1, 40)));
+    be_reset_queue.push_back(1 % PORTS);
+    for (int port = 2 % PORTS; port < 4 && port < PORTS; port++) begin
+      rx_on[port] = 1;
+      send_header(port);
+      rx_on[port] = 0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Scenario steps
+  // ==========================================================================
+
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_slots(int slots);
+    wait_cycles(8 * slots);
+  endtask
+
+  task automatic set_best_effort(bit value);
+    be_request       = value;
+    be_request_valid = 1;
+    wait_cycles(2);
+  endtask
+
+  task automatic ports_on(bit [PORTS-1:0] rx, bit [PORTS-1:0] tx);
+    rx_request         = rx;
+    tx_request         = tx;
+    port_request_valid = 1;
+    wait_slots(1);
+  endtask
+
+  function automatic bit refunds_idle();
+    for (int port = 0; port < PORTS; port++) begin
+      if (refund_due[port].size() > 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Best effort off, then wait for the ring to drain and the last refunds
+  task automatic drain_ring();
+    int slots = 0;
+    set_best_effort(0);
+    while (!(occupancy.size() == 0 && ring_empty && refunds_idle()) || slots < lead + 8) begin
+      wait_slots(1);
+      slots++;
+      if (slots > 200) begin
+        fail("ring did not drain within 200 slots");
+        break;
+      end
+    end
+    wait_slots(2);
+  endtask
+
+  task automatic write_credit_init(int port, int value);
+    init_port_queue.push_back(port);
+    init_value_queue.push_back(value);
+    while (init_port_queue.size() > 0) wait_cycles(1);
+    wait_cycles(1);
+  endtask
+
+  task automatic be_reset(int port);
+    be_reset_queue.push_back(port);
+    while (be_reset_queue.size() > 0) wait_cycles(1);
+  endtask
+
+  task automatic set_lead(int value);
+    lead_request       = value;
+    lead_request_valid = 1;
+    wait_cycles(2);
+  endtask
+
+  task automatic configure(int init_low, int init_high, int lead_value);
+    for (int port = 0; port < PORTS; port++)
+      write_credit_init(port, int'(rng.range(init_low, init_high)));
+    if (lead_value != lead) set_lead(lead_value);
+    ports_on('1, '1);
+    wait_slots(SYNC_SLOTS + 2);
+    set_best_effort(1);
+  endtask
+
+  task automatic pulse_reset();
+    reset_length  = int'(rng.range(1, 5));
+    reset_request = 1;
+    wait_cycles(reset_length + 3);
+  endtask
+
+  // Reconfiguration in mid-run: drain, new pools and a new lead
+  task automatic reconfigure(int init_low, int init_high, int lead_value);
+    drain_ring();
+    for (int port = 0; port < PORTS; port++) begin
+      if (rng.chance(512)) write_credit_init(port, int'(rng.range(init_low, init_high)));
+    end
+    set_lead(lead_value);
+    wait_slots(2);
+    set_best_effort(1);
+  endtask
+
+  task automatic finish_run(int drain_slots);
+    traffic_on    = 0;
+    error_rate    = 0;
+    excess_rate   = 0;
+    toggle_rate   = 0;
+    be_reset_rate = 0;
+    wait_slots(drain_slots);
+    drain_ring();
+    wait_slots(8);
+    flush_pulses();
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  task automatic run_random(int slots);
+    random_timing = 1;
+    refund_jitter = 1;
+    header_rate   = 1024 / (BEATS + 4);
+    rv_rate       = 900;
+    cv_rate       = 700;
+    arrival_rate  = 8;
+    burst_max     = 12;
+    lost_rate     = 30;
+    absent_rate   = 60;
+    error_rate    = 15;
+    excess_rate   = 4;
+    toggle_rate   = 2;
+    be_reset_rate = 8;
+    make_calendar(1);
+    configure(1, 40, int'(rng.range(GRANT_LEAD_MIN, GRANT_LEAD_MAX)));
+    traffic_on = 1;
+    for (int phase = 0; phase < 4; phase++) begin
+      arrival_rate = phase % 2 == 0 ? 6 : 40;
+      wait_slots(slots / 4);
+      if (phase == 1) reconfigure(1, 60, int'(rng.range(GRANT_LEAD_MIN, GRANT_LEAD_MAX)));
+      if (phase == 2) make_calendar(3);
+    end
+    finish_run(60);
+  endtask
+
+  task automatic run_line_card(int slots, int lead_value, int other_lead);
+    random_timing = 0;
+    refund_jitter = 0;
+    arrival_rate  = 16;
+    burst_max     = 3;
+    lost_rate     = 10;
+    absent_rate   = 20;
+    make_calendar(2);
+    configure(4, 48, lead_value);
+    traffic_on = 1;
+    wait_slots(slots / 2);
+    if (other_lead != lead_value) reconfigure(4, 48, other_lead);
+    make_calendar(1);
+    wait_slots(slots / 2);
+    finish_run(60);
+  endtask
+
+  task automatic run_contention(int slots);
+    random_timing = 0;
+    backlog_all   = 1;
+    make_calendar(0);
+    configure(4000, 4000, GRANT_LEAD_RESET);
+    credit_delay_max = 20;
+    traffic_on = 1;
+    wait_slots(slots / 2);
+    report_share("free calendar");
+    make_calendar(2);
+    wait_slots(slots / 2);
+    finish_run(40);
+  endtask
+
+  // Best effort off in mid-run, pools rewritten, and best-effort resets of a
+  // line card with a short and a long queue
+  task automatic run_best_effort(int slots);
+    int long_pair  = pair(0, 5 % PORTS);
+    int short_pair = pair(0, 3 % PORTS);
+    random_timing = 0;
+    arrival_rate  = 20;
+    burst_max     = 3;
+    absent_rate   = 30;
+    make_calendar(1);
+    configure(8, 32, GRANT_LEAD_RESET);
+    traffic_on = 1;
+    wait_slots(slots / 4);
+
+    drain_ring();
+    for (int port = 0; port < PORTS; port++) write_credit_init(port, int'(rng.range(2, 20)));
+    set_best_effort(1);
+    wait_slots(slots / 8);
+
+    add_cells(short_pair, 100);
+    add_cells(long_pair, 40000);
+    wait_slots(slots / 8);
+    be_reset(0);
+    wait_slots(slots / 4);
+    for (int port = 1; port < PORTS; port += 3) be_reset(port);
+    wait_slots(slots / 4);
+    $display("long queue: %0d cells waiting beyond the request window",
+             card_backlog[long_pair]);
+    finish_run(60);
+  endtask
+
+  task automatic run_ports(int slots);
+    random_timing = 0;
+    arrival_rate  = 30;
+    burst_max     = 4;
+    toggle_rate   = 12;
+    make_calendar(1);
+    configure(16, 40, GRANT_LEAD_RESET);
+    traffic_on = 1;
+    wait_slots(slots / 2);
+    toggle_rate = 0;
+    wait_slots(4 * PORTS);
+    // Port reset of one output with grants in the ring
+    ports_on(~(PORTS'(1) << (PORTS - 1)), ~(PORTS'(1) << (PORTS - 1)));
+    wait_slots(slots / 4);
+    ports_on('1, '1);
+    wait_slots(slots / 4);
+    finish_run(60);
+  endtask
+
+  task automatic run_reset(int slots);
+    random_timing = 1;
+    refund_jitter = 1;
+    header_rate   = 1024 / (BEATS + 2);
+    arrival_rate  = 20;
+    burst_max     = 6;
+    lost_rate     = 20;
+    absent_rate   = 40;
+    make_calendar(1);
+    configure(4, 40, GRANT_LEAD_RESET);
+    traffic_on = 1;
+    for (int round = 0; round < 3; round++) begin
+      wait_slots(slots / 4);
+      pulse_reset();
+      configure(4, 40, int'(rng.range(GRANT_LEAD_MIN, GRANT_LEAD_MAX)));
+    end
+    wait_slots(slots / 4);
+    finish_run(60);
+  endtask
+
+  // Boundary reports on a few pairs, then random faults
+  task automatic run_errors(int slots);
+    int index = pair(0, 1 % PORTS);
+    random_timing = 0;
+    arrival_rate  = 12;
+    burst_max     = 3;
+    make_calendar(1);
+    configure(4, 24, GRANT_LEAD_RESET);
+    traffic_on = 1;
+    wait_slots(slots / 4);
+
+    // A queue of exactly 32,767 beyond the known count is legal, 32,768 is not
+    add_cells(index, 40000);
+    wait_slots(4 * PORTS);
+    force_report(0, 1 % PORTS, wrap(longint'(reference.granted[index]) + HALF_RANGE));
+    force_report(0, 1 % PORTS, wrap(longint'(reference.req[index]) - HALF_RANGE));
+    force_report(0, 1 % PORTS, wrap(longint'(reference.granted[index]) + HALF_RANGE - 1));
+    force_credit(2 % PORTS, wrap(longint'(reference.credit_base[2 % PORTS]) + HALF_RANGE));
+    force_credit(2 % PORTS, wrap(longint'(reference.credit_base[2 % PORTS]) + HALF_RANGE - 1));
+    wait_slots(slots / 4);
+
+    error_rate  = 60;
+    excess_rate = 20;
+    wait_slots(slots / 2);
+    finish_run(60);
+  endtask
+
+  // One header with the given field, in the line card's own header cycle
+  task automatic force_report(int port, int output_port, int unsigned value);
+    forced_port   = port;
+    forced_output = output_port;
+    forced_credit = 0;
+    forced_value  = value;
+    forced_valid  = 1;
+    while (forced_valid) wait_cycles(1);
+    wait_slots(2);
+  endtask
+
+  task automatic force_credit(int port, int unsigned value);
+    forced_port   = port;
+    forced_credit = 1;
+    forced_value  = value;
+    forced_valid  = 1;
+    while (forced_valid) wait_cycles(1);
+    wait_slots(2);
+  endtask
+
+  function automatic void report_share(string label);
+    longint low  = -1;
+    longint high = 0;
+    foreach (pair_grants[index]) begin
+      if (low < 0 || pair_grants[index] < low) low = pair_grants[index];
+      if (pair_grants[index] > high) high = pair_grants[index];
+    end
+    $display("share %s: grants per pair %0d to %0d, longest wait %0d slots, bound %0d",
+             label, low, high, longest_wait, STARVE_LIMIT);
+    if ($test$plusargs("pairs")) begin
+      foreach (pair_grants[index]) $display("pair %0d %0d: %0d", index / PORTS, index % PORTS, pair_grants[index]);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  int run_slots;
+
+  initial begin
+    int unsigned seed_arg;
+    void'($value$plusargs("name=%s", test_name));
+    void'($value$plusargs("test=%s", test_kind));
+    if ($value$plusargs("seed=%d", seed_arg)) seed = longint'(seed_arg);
+    run_slots = 4000;
+    void'($value$plusargs("slots=%d", run_slots));
+
+    rng       = new(seed);
+    reference = new(PORTS);
+    shadow    = new(PORTS);
+    init_cards();
+    foreach (pair_grants[index]) pair_grants[index] = 0;
+
+    running    = 1;
+    wait (rst_n === 1'b1);
+    wait_cycles(2);
+
+    // Frame numbers near the wrap, loaded while disabled
+    frame_request       = 65536 - int'(rng.range(1, 3));
+    frame_request_valid = 1;
+    wait_cycles(2);
+
+    case (test_kind)
+      "random":     run_random(run_slots);
+      "line_card":  run_line_card(run_slots, GRANT_LEAD_RESET, GRANT_LEAD_RESET);
+      "lead_min":   run_line_card(run_slots, GRANT_LEAD_MIN, GRANT_LEAD_MAX);
+      "lead_max":   run_line_card(run_slots, GRANT_LEAD_MAX, GRANT_LEAD_MIN);
+      "contention": run_contention(run_slots);
+      "best_effort": run_best_effort(run_slots);
+      "ports":      run_ports(run_slots);
+      "reset":      run_reset(run_slots);
+      "errors":     run_errors(run_slots);
+      default:      fail($sformatf("unknown test %s", test_kind));
+    endcase
+
+    report_share("run");
+    $display("stats: %0d slots, %0d grants, %0d refunds, %0d strobes, %0d ring entries, %0d pool checks, %0d request errors, %0d credit errors, %0d resets",
+             slots_taken, grant_total, refund_total, strobe_checks, ring_checks, pool_checks,
+             request_errors, credit_errors, resets_done);
+    if (strobe_checks == 0 || ring_checks == 0 || pool_checks == 0)
+      fail("a check never ran");
+    if (grant_total == 0) fail("no grant in the whole run");
+    if (error_count == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors, first: %s", test_name, error_count, first_error);
+    $finish(0);
+  end
+
+  // Stop early once the run has clearly failed
+  always @(negedge clk) begin
+    if (error_count >= ERROR_LIMIT) begin
+      $display("FAIL %s: %0d errors, first: %s", test_name, error_count, first_error);
+      $finish(0);
+    end
+  end
+
+endmodule
