@@ -812,6 +812,18 @@ module eo_sched_tb #(
     departure_context[entry] = info;
   endfunction
 
+  // Backward request, request lead of 2^15 or more, backward credit, both
+  // faults in one header, and an output above PORTS - 1 at reduced size
+  function automatic int pick_fault();
+    case (rng.below(8))
+      0, 1:    return 0;
+      2, 3:    return 1;
+      4, 5:    return 2;
+      6:       return 5;
+      default: return PORTS < 32 ? 6 : 5;
+    endcase
+  endfunction
+
   function automatic void send_header(int port);
     int          output_port;
     int          index;
@@ -820,6 +832,7 @@ module eo_sched_tb #(
     int unsigned request_value;
     int unsigned credit_value;
     int          fault = -1;
+    int          header_port;
 
     request_on  = rng.chance(rv_rate);
     credit_on   = rng.chance(cv_rate);
@@ -830,8 +843,9 @@ module eo_sched_tb #(
     if (request_on) card_dirty[index] = 0;
 
     // Faults a line card must never send, and a credit excess
+    header_port = output_port;
     if (forced_valid && port == forced_port) fault = 4;
-    else if (rng.chance(error_rate)) fault = int'(rng.below(3));
+    else if (rng.chance(error_rate)) fault = pick_fault();
     else if (rng.chance(excess_rate)) fault = 3;
     case (fault)
       0: if (!reference.waiting[index]) begin
@@ -863,23 +877,37 @@ module eo_sched_tb #(
             card_credit[port] = forced_value;
         end else begin
           output_port   = forced_output;
+          header_port   = forced_output;
           index         = pair(port, output_port);
           request_value = forced_value;
           adopt_report(index, forced_value);
         end
+      end
+      5: if (!reference.waiting[index] && !reference.credit_waiting[port]) begin
+        request_on    = 1;
+        credit_on     = 1;
+        request_value = wrap(longint'(reference.req[index]) - rng.range(1, HALF_RANGE));
+        credit_value  = wrap(longint'(reference.credit_base[port]) - rng.range(1, HALF_RANGE));
+        card_dirty[index] = 1;
+      end
+      6: begin
+        request_on    = 1;
+        header_port   = int'(rng.range(PORTS, 31));
+        request_value = rng.below(65536);
+        card_dirty[index] = 1;
       end
       default: ;
     endcase
 
     header_bus.valid[port]         = 1'b1;
     header_bus.request_valid[port] = request_on;
-    header_bus.request_port[port]  = PORT_W'(output_port);
+    header_bus.request_port[port]  = PORT_W'(header_port);
     header_bus.request_count[port] = COUNT_W'(request_value);
     header_bus.credit_valid[port]  = credit_on;
     header_bus.credit_count[port]  = COUNT_W'(credit_value);
     card_last_header[port] = now;
 
-    if (request_on) post(EV_REQUEST, port, output_port, request_value, 2);
+    if (request_on) post(EV_REQUEST, port, header_port, request_value, 2);
     if (credit_on) begin
       post(EV_CREDIT, port, 0, credit_value, 2);
       if (credit_value != card_last_cv[port]) pool_activity[port] = now;
