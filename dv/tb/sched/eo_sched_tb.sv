@@ -273,8 +273,20 @@ module eo_sched_tb #(
         2: for (int port = 0; port < PORTS / 2; port++)
              calendar[slot][(slot % 2) * (PORTS / 2) + port] = 1'b1;
         3: for (int port = 0; port < PORTS; port++) calendar[slot][port] = rng.chance(256);
+        4: for (int port = 0; port < PORTS; port++) calendar[slot][port] = rng.chance(512);
         default: ;
       endcase
+
+      // Kind 4 reserves outputs from any input, so the reserved inputs are
+      // not the reserved outputs, and at reduced size some selects name no
+      // port
+      if (kind == 4) begin
+        for (int port = 0; port < PORTS; port++) begin
+          calendar_select[slot][port] = order[port];
+          if (PORTS < 32 && rng.chance(128)) calendar_select[slot][port] = int'(rng.range(PORTS, 31));
+        end
+        continue;
+      end
 
       // Selects permute the reserved set among itself, and the free outputs
       // carry selects of free inputs as a stuffed row does
@@ -687,11 +699,20 @@ module eo_sched_tb #(
       if (now >= occupancy[k].write_start && now <= occupancy[k].clear_end) must_empty = 0;
       if (now > occupancy[k].write_end && now < occupancy[k].clear_start) must_hold = 1;
     end
-    if (must_empty && !ring_empty) fail("ring_empty low with no grant in the ring");
+    if (must_empty && !ring_empty)
+      fail($sformatf("ring_empty low with no grant in the ring%s", ring_summary()));
     if (must_hold && ring_empty) fail("ring_empty high with a grant in the ring");
-    if (!be_enable && be_off_cycle > reset_cycle && now >= be_off_cycle + 8 * (lead + 7) &&
+    if (!be_enable && be_off_cycle > reset_cycle && now >= be_off_cycle + 8 * lead + 52 &&
         !ring_empty)
-      fail($sformatf("ring not empty %0d slots after best effort was disabled", lead + 7));
+      fail($sformatf("ring not empty %0d cycles after best effort was disabled", 8 * lead + 52));
+  endfunction
+
+  function automatic string ring_summary();
+    string text = "";
+    foreach (occupancy[k])
+      text = {text, $sformatf(" [written %0d-%0d, cleared %0d-%0d]", occupancy[k].write_start,
+                              occupancy[k].write_end, occupancy[k].clear_start, occupancy[k].clear_end)};
+    return text;
   endfunction
 
   function automatic void check_pools();
@@ -770,6 +791,8 @@ module eo_sched_tb #(
     row_bus.slot      = SLOT_W'(info.slot);
     row_bus.control   = info.control;
     row_bus.reserved  = PORTS'(info.reserved);
+    for (int port = 0; port < PORTS; port++)
+      row_bus.select[port] = PORT_W'(calendar_select[info.slot][port]);
 
     // Window and grants of the slot before, then its header fields
     reference.take_slot(info);
@@ -804,7 +827,7 @@ module eo_sched_tb #(
     if (any_grant)
       occupancy.push_back('{write_start: now + 2, write_end: now + 11,
                             clear_start: info.slot_index * 8 + 34,
-                            clear_end: info.slot_index * 8 + 37});
+                            clear_end: info.slot_index * 8 + 35});
 
     departure = info.slot_index - lead;
     entry     = int'(departure % HISTORY);
@@ -984,8 +1007,17 @@ module eo_sched_tb #(
     return card_last_header[port] != now - 1 && set_cycle[port] != now;
   endfunction
 
+  // The CREDIT_INIT register takes the written value at the end of the
+  // pulse cycle, so its level changes one cycle after the pulse
+  int level_port = -1;
+  int level_value;
+
   function automatic void drive_registers();
     int port;
+    if (level_port >= 0) begin
+      init_level[level_port] = level_value;
+      level_port             = -1;
+    end
     if (be_request_valid) begin
       be_request_valid = 0;
       if (be_enable && !be_request) be_off_cycle = now;
@@ -1001,11 +1033,12 @@ module eo_sched_tb #(
       port = init_port_queue.pop_front();
       credit_init_write[port] = 1'b1;
       credit_init_value       = COUNT_W'(init_value_queue[0]);
-      init_level[port]       = init_value_queue.pop_front();
+      level_port              = port;
+      level_value             = init_value_queue.pop_front();
       init_write_cycle[port] = now;
       set_cycle[port]        = now;
       pool_activity[port]    = now;
-      post(EV_INIT, port, 0, init_level[port], 1);
+      post(EV_INIT, port, 0, level_value, 1);
     end
     if (be_reset_queue.size() > 0 && set_allowed(be_reset_queue[0])) begin
       port = be_reset_queue.pop_front();
@@ -1107,6 +1140,7 @@ module eo_sched_tb #(
     be_reset_queue.delete();
     be_request_valid   = 0;
     lead_request_valid = 0;
+    level_port         = -1;
     port_request_valid = 0;
     occupancy.delete();
     for (int entry = 0; entry < HISTORY; entry++) begin
@@ -1153,6 +1187,7 @@ module eo_sched_tb #(
       row_bus.slot             = '0;
       row_bus.control          = 1'b0;
       row_bus.reserved         = '0;
+    row_bus.select           = '0;
       ring_bus.index           = '0;
       credit_init_value        = '0;
       register_reset();
@@ -1241,7 +1276,8 @@ module eo_sched_tb #(
       wait_slots(1);
       slots++;
       if (slots > 200) begin
-        fail("ring did not drain within 200 slots");
+        fail($sformatf("ring_empty still low 200 slots after best effort was disabled in cycle %0d",
+                       be_off_cycle));
         break;
       end
     end
@@ -1330,6 +1366,7 @@ module eo_sched_tb #(
       wait_slots(slots / 4);
       if (phase == 1) reconfigure(1, 60, int'(rng.range(GRANT_LEAD_MIN, GRANT_LEAD_MAX)));
       if (phase == 2) make_calendar(3);
+      if (phase == 3) make_calendar(4);
     end
     finish_run(60);
   endtask
@@ -1346,7 +1383,7 @@ module eo_sched_tb #(
     traffic_on = 1;
     wait_slots(slots / 2);
     if (other_lead != lead_value) reconfigure(4, 48, other_lead);
-    make_calendar(1);
+    make_calendar(4);
     wait_slots(slots / 2);
     finish_run(60);
   endtask

@@ -13,7 +13,7 @@ SCHED_TIMEOUT ?= 900
 
 SCHED_INTERFACES := $(addprefix rtl/,eo_timer_if.sv eo_port_ctrl_if.sv eo_event_if.sv \
                     eo_rx_hdr_if.sv eo_cal_sched_if.sv eo_ring_if.sv eo_grant_tx_if.sv)
-SCHED_UNIT       := $(filter-out %_checker.sv,$(wildcard rtl/eo_credit_scheduler*.sv))
+SCHED_UNIT       := $(filter rtl/eo_sched_%.sv rtl/eo_credit_scheduler.sv,$(RTL_FILES))
 SCHED_CHECKER    := $(wildcard rtl/eo_credit_scheduler_checker.sv)
 SCHED_SOURCES    := rtl/eo_pkg.sv $(SCHED_INTERFACES) rtl/eo_frame_timer.sv $(SCHED_UNIT) \
                     $(SCHED_CHECKER) $(SCHED_DIR)/eo_sched_tb_pkg.sv $(SCHED_DIR)/eo_sched_tb.sv
@@ -54,7 +54,7 @@ sched_field = $(word $(2),$(subst :, ,$(1)))
 # ============================================================================
 
 $(SCHED_BUILD)/full/Veo_sched_tb $(SCHED_BUILD)/proof/Veo_sched_tb: \
-    $(SCHED_BUILD)/%/Veo_sched_tb: $(SCHED_SOURCES) $(SCHED_WAIVERS)
+    $(SCHED_BUILD)/%/Veo_sched_tb: $(wildcard rtl/*.sv) $(SCHED_SOURCES) $(SCHED_WAIVERS)
 	@mkdir -p $(@D)
 	verilator $(SCHED_FLAGS) $(SCHED_PARAMS_$*) -Mdir $(@D) -o Veo_sched_tb \
 	    $(SCHED_WAIVERS) $(SCHED_SOURCES) > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
