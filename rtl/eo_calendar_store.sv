@@ -43,29 +43,56 @@ module eo_calendar_store #(
   // ==========================================================================
   // Slot schedule
   // ==========================================================================
+  // The store decodes its own timer copy, loaded from the timer's next state
+  // and kept apart in synthesis. The port schedule and the crossbar row
+  // address are registered one cycle ahead, so the bank pins see flops
+  // through one AND-OR level. The timer leaves reset at zero.
 
-  logic      xbar_cycle;
-  logic      sched_cycle;
-  logic      free_cycle;
-  logic      last_cycle;
-  position_t timer_position;
-  position_t sched_lead;
-  position_t xbar_position;
-  position_t sched_position;
+  logic      [CYCLE_W-1:0] cycle_q;
+  logic      [ SLOT_W-1:0] slot_q;
+  logic      [FRAME_W-1:0] frame_q;
+  logic                    slot_end;
+  logic      [CYCLE_W-1:0] ahead_cycle;
+  row_addr_t               ahead_row;
+  logic                    xbar_cycle;
+  logic                    sched_cycle;
+  logic                    free_cycle;
+  logic                    last_cycle;
+  row_addr_t               xbar_address;
+  position_t               timer_position;
+  position_t               sched_lead;
+  position_t               xbar_position;
+  position_t               sched_position;
 
-  assign xbar_cycle     = timer.cycle == CYCLE_W'(CAL_XBAR_READ_CYC);
-  assign sched_cycle    = timer.cycle == CYCLE_W'(CAL_SCHED_READ_CYC);
+  (* keep *)
+  always_ff @(posedge clk) begin
+    cycle_q <= timer.next_cycle;
+    slot_q  <= timer.next_slot;
+    frame_q <= timer.next_frame;
+  end
+
+  assign slot_end    = cycle_q == CYCLE_W'(LAST_CYCLE);
+  assign ahead_cycle = rst_n ? cycle_q + 1'b1 : '0;
+  assign ahead_row   = rst_n ? slot_q[ROW_ADDR_W-1:0] + row_addr_t'(slot_end) : '0;
+
+  always_ff @(posedge clk) begin
+    xbar_cycle   <= ahead_cycle == CYCLE_W'(CAL_XBAR_READ_CYC);
+    sched_cycle  <= ahead_cycle == CYCLE_W'(CAL_SCHED_READ_CYC);
+    last_cycle   <= ahead_cycle == CYCLE_W'(LAST_CYCLE);
+    xbar_address <= ahead_row - row_addr_t'(XBAR_READ_BEHIND);
+  end
+
   assign free_cycle     = !xbar_cycle && !sched_cycle;
-  assign last_cycle     = timer.cycle == CYCLE_W'(LAST_CYCLE);
 
-  assign timer_position = {timer.frame, timer.slot[ROW_ADDR_W-1:0]};
+  assign timer_position = {frame_q, slot_q[ROW_ADDR_W-1:0]};
   assign sched_lead     = position_t'(host.grant_lead) + position_t'(SCHED_READ_AHEAD);
   assign xbar_position  = timer_position - position_t'(XBAR_READ_BEHIND);
   assign sched_position = timer_position + sched_lead;
 
-  // Slot and row bits above the frame length stay zero in the proof build
+  // The store reads only its copy, and slot and row bits above the frame
+  // length stay zero in the proof build
   logic unused_row_bits;
-  assign unused_row_bits = ^{timer.slot, spread.row};
+  assign unused_row_bits = ^{timer.cycle, timer.slot, timer.frame, slot_q, spread.row};
 
   // ==========================================================================
   // Switchover control
@@ -295,7 +322,6 @@ module eo_calendar_store #(
   // Banks
   // ==========================================================================
 
-  row_addr_t                        xbar_address;
   row_addr_t                        sched_address;
   row_addr_t                        spread_address;
   row_addr_t                        host_address;
@@ -309,7 +335,6 @@ module eo_calendar_store #(
   logic      [BANKS-1:0][ROW_W-1:0] bank_write_data;
   logic      [BANKS-1:0][ROW_W-1:0] bank_read_data;
 
-  assign xbar_address   = xbar_position[ROW_ADDR_W-1:0];
   assign sched_address  = sched_position[ROW_ADDR_W-1:0];
   assign spread_address = spread.row[ROW_ADDR_W-1:0];
   assign host_address   = host.row[ROW_ADDR_W-1:0];
@@ -404,18 +429,19 @@ module eo_calendar_store #(
   // Scheduler port
   // ==========================================================================
 
-  logic                    sched_read_q;
-  logic                    sched_bank_q;
-  logic                    sched_open_q;
-  logic                    sched_control_q;
-  position_t               sched_position_q;
-  logic                    sched_valid_q;
-  cal_row_t                sched_row;
+  logic                                sched_read_q;
+  logic                                sched_bank_q;
+  logic                                sched_open_q;
+  logic                                sched_control_q;
+  position_t                           sched_position_q;
+  logic                                sched_valid_q;
+  cal_row_t                            sched_row;
 
-  logic      [FRAME_W-1:0] sched_frame_q;
-  logic      [ SLOT_W-1:0] sched_slot_q;
-  logic                    sched_row_control_q;
-  logic      [  PORTS-1:0] sched_reserved_q;
+  logic      [FRAME_W-1:0]             sched_frame_q;
+  logic      [ SLOT_W-1:0]             sched_slot_q;
+  logic                                sched_row_control_q;
+  logic      [  PORTS-1:0]             sched_reserved_q;
+  logic      [  PORTS-1:0][PORT_W-1:0] sched_select_q;
 
   assign sched_row = bank_read_data[sched_bank_q];
 
@@ -443,6 +469,7 @@ module eo_calendar_store #(
       sched_row_control_q <= sched_control_q;
       for (int port = 0; port < PORTS; port++) begin
         sched_reserved_q[port] <= sched_open_q && !sched_control_q && sched_row[port].reserved;
+        sched_select_q[port]   <= sched_row[port].select;
       end
     end
   end
@@ -452,5 +479,6 @@ module eo_calendar_store #(
   assign sched.slot      = sched_slot_q;
   assign sched.control   = sched_row_control_q;
   assign sched.reserved  = sched_reserved_q;
+  assign sched.select    = sched_select_q;
 
 endmodule
