@@ -139,6 +139,7 @@ module eo_sched_tb #(
   bit  random_timing    = 0;
   bit  refund_jitter    = 0;
   bit  traffic_on       = 0;
+  bit  headers_on       = 1;
   bit  backlog_all      = 0;
 
   // One forced header from the scenario
@@ -941,7 +942,7 @@ module eo_sched_tb #(
   function automatic void drive_headers();
     bit due;
     for (int port = 0; port < PORTS; port++) begin
-      if (!rx_on[port] || card_sync_wait[port] > 0) continue;
+      if (!headers_on || !rx_on[port] || card_sync_wait[port] > 0) continue;
       if (random_timing)
         due = now - card_last_header[port] >= BEATS && rng.chance(header_rate);
       else
@@ -1157,6 +1158,15 @@ module eo_sched_tb #(
     reset_cycle  = 0;
   endfunction
 
+  // At rst_n the pulses of updates still on their way are lost with the
+  // unit's pipeline, so only the windows that have closed are judged
+  function automatic void settle_pulses();
+    for (int port = 0; port < PORTS; port++) begin
+      match_pulses(0, port, 0);
+      match_pulses(1, port, 0);
+    end
+  endfunction
+
   function automatic void flush_pulses();
     for (int port = 0; port < PORTS; port++) begin
       match_pulses(0, port, 1);
@@ -1198,7 +1208,7 @@ module eo_sched_tb #(
       if (reset_request && rst_n) begin
         reset_request = 0;
         reset_left    = reset_length;
-        flush_pulses();
+        settle_pulses();
         rst_n = 1'b0;
         clear_pulses();
         resets_done++;
@@ -1336,6 +1346,7 @@ module eo_sched_tb #(
     be_reset_rate = 0;
     wait_slots(drain_slots);
     drain_ring();
+    headers_on = 0;
     wait_slots(8);
     flush_pulses();
   endtask

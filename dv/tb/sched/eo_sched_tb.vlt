@@ -20,3 +20,6 @@ lint_off -rule DECLFILENAME -file "*dv/tb/sched/eo_sched_tb_pkg.sv"
 
 // The event interface carries the other units' events, tied off here
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_event_if.sv"
+
+// The unit keeps its own timer copy and reads only part of the broadcast
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_timer_if.sv"

@@ -129,6 +129,7 @@ package eo_sched_tb_pkg;
     int          output_of_input[];
     int          held_output[];
     int          last_output[];
+    bit          reset_in_window[];
     error_event_t errors[$];
 
     function new(int ports_value);
@@ -147,6 +148,7 @@ package eo_sched_tb_pkg;
       output_of_input = new[ports];
       held_output     = new[ports];
       last_output     = new[ports];
+      reset_in_window = new[ports];
       reset();
     endfunction
 
@@ -163,6 +165,7 @@ package eo_sched_tb_pkg;
         credit_init[p]    = 0;
         held_output[p]    = -1;
         last_output[p]    = -1;
+        reset_in_window[p] = 0;
       end
       pending.delete();
       errors.delete();
@@ -185,10 +188,22 @@ package eo_sched_tb_pkg;
       return 0;
     endfunction
 
-    // Stable insert, so events of one effective cycle keep their arrival order
+    // Within one effective cycle a register write comes first, then header
+    // updates, then refunds, each group in arrival order
+    function int rank(sched_event_t update);
+      case (update.kind)
+        EV_INIT, EV_BE_RESET: return 0;
+        EV_REFUND:            return 2;
+        default:              return 1;
+      endcase
+    endfunction
+
     function void push(sched_event_t update);
       int position = pending.size();
-      while (position > 0 && pending[position-1].effective > update.effective) position--;
+      while (position > 0 && (pending[position-1].effective > update.effective ||
+             (pending[position-1].effective == update.effective &&
+              rank(pending[position-1]) > rank(update))))
+        position--;
       pending.insert(position, update);
     endfunction
 
@@ -243,8 +258,9 @@ package eo_sched_tb_pkg;
           pool[update.port]        = int'(update.value);
         end
         EV_BE_RESET: begin
-          pool[update.port]           = credit_init[update.port];
-          credit_waiting[update.port] = 1;
+          pool[update.port]            = credit_init[update.port];
+          credit_waiting[update.port]  = 1;
+          reset_in_window[update.port] = 1;
           for (int output_port = 0; output_port < ports; output_port++)
             waiting[pair(update.port, output_port)] = 1;
         end
@@ -259,6 +275,7 @@ package eo_sched_tb_pkg;
     // Applies every update with an effective cycle up to c(t) - 2, then the
     // grants of the slot before, and marks the free ports and requested pairs
     function void take_slot(slot_context_t info);
+      foreach (reset_in_window[port]) reset_in_window[port] = 0;
       while (pending.size() > 0 && pending[0].effective <= info.take_cycle - 2)
         apply(pending.pop_front());
       commit_grants();
@@ -312,7 +329,9 @@ package eo_sched_tb_pkg;
       end
     endfunction
 
-    // Grants wait for the next slot and are applied after its window
+    // Grants wait for the next slot and are applied after its window. A
+    // grant to an input reset in that window still takes its credit but
+    // leaves the pair's grant count alone.
     function void hold_grants();
       for (int port = 0; port < ports; port++) held_output[port] = output_of_input[port];
     endfunction
@@ -322,8 +341,8 @@ package eo_sched_tb_pkg;
       for (int input_port = 0; input_port < ports; input_port++) begin
         last_output[input_port] = held_output[input_port];
         if (held_output[input_port] >= 0) begin
-          index          = pair(input_port, held_output[input_port]);
-          granted[index] = (granted[index] + 1) & COUNT_MASK;
+          index = pair(input_port, held_output[input_port]);
+          if (!reset_in_window[input_port]) granted[index] = (granted[index] + 1) & COUNT_MASK;
           pool[held_output[input_port]]--;
         end
         held_output[input_port] = -1;
