@@ -636,3 +636,196 @@ The following points are not covered by this testbench:
 * ENGINE_CYCLES is compared within 2 cycles, because the specification does
   not fix whether the start cycle and the last write cycle are counted.
 * A start while busy is not tested, because the registers refuse it.
+
+9 Credit Scheduler Testbench
+============================
+
+9.1 Harness
+-----------
+
+The credit scheduler has a testbench of its own (``dv/tb/sched/eo_sched_tb.sv``).
+It instantiates ``eo_credit_scheduler`` and ``eo_frame_timer`` and plays every
+other neighbour of the unit cycle by cycle. The designer's checker
+(``rtl/eo_credit_scheduler_checker.sv``) is bound when it is present, and the
+build uses ``--assert``, ``--x-initial unique`` and ``+verilator+rand+reset+2``.
+The testbench reads the outputs of a cycle and drives the inputs of the same
+cycle at the falling edge. The neighbours are listed in the following table.
+
+================= ==============================================================
+Neighbour         Behaviour in the testbench
+================= ==============================================================
+Calendar store    ``row_valid`` in cycle 6 of timer slot t - G - 3 with frame,
+                  slot, control, reserved and select of row t. The rows come
+                  from a calendar chosen by the run (none, half of the ports
+                  at random, alternating halves, one quarter, or outputs
+                  reserved from any input)
+Receive ports     One header per slot at a fixed link offset of 0 to 24, or
+                  headers at random cycles at least BEATS cycles apart. A
+                  header presented in cycle v stands for beat 0 at the pins in
+                  cycle v - 2
+Line cards        Cumulative request counts per pair within 32,767 of the known
+                  grant count, a backlog beyond that, re-requests of grants
+                  found lost through the RV count or the GR refresh, and
+                  egress credits returned 13 to 213 cycles (13 to 33 in the
+                  contention runs) after the ring entry of a delivered cell
+                  is read. Faults are added on purpose (section 9.4)
+Crossbar          ``ring.read`` in cycle T(t) + 34 with the position of t
+                  modulo 64. A grant whose cell the line card did not send, a
+                  random absent cell, or an output or input that is not
+                  active gives a refund 6 cycles after the entry is read, or
+                  1 to 16 cycles after it in the random runs
+Registers         ``rx_active``, ``tx_active`` and ``be_enable`` levels,
+                  ``grant_lead``, ``be_reset`` pulses and CREDIT_INIT writes.
+                  The CREDIT_INIT level follows a write one cycle after its
+                  pulse. CREDIT_INIT and GRANT_LEAD are written only while best
+                  effort is disabled and the ring has drained
+Transmit ports    ``grants`` sampled in cycle T(d) - 5 for departure slot d
+================= ==============================================================
+
+The frame counter is loaded with one of the last three frame numbers after
+the first ``rst_n``, so positions wrap at 2^16 frames early in every run. Port
+enables change only in cycle 0 of a slot.
+
+9.2 Model
+---------
+
+The model (``dv/tb/sched/eo_sched_tb_pkg.sv``) is a SystemVerilog class written
+from the interface specification. It keeps req, grant and the baseline flag of
+every pair, the credit baseline and pool of every port, and the updates that
+wait for their slot. Each update carries its effect cycle e, which is v + 2 for
+a header valid in cycle v, the pulse cycle for a refund, and the pulse cycle
+plus one for a CREDIT_INIT write or BE_RESET. In cycle c(t) the model applies,
+in this order:
+
+* every waiting update with e <= c(t) - 2, in order of e and, within one cycle,
+  register writes, then header updates, then refunds,
+* the grants of the slot before, where a grant to an input reset in this window
+  takes its credit and leaves the grant count alone,
+* the wrapped wavefront matching of slot t from diagonal t mod PORTS.
+
+The header fields of slot t are taken from the state after the grants of slot
+t are applied, which is the state used for slot t + 1. The testbench runs two
+copies of the model. The reference copy makes its own grants and gives every
+expected value. The shadow copy takes the unit's grants from the strobe and is
+used for the direct checks of section 9.3, so those checks hold for any legal
+matching.
+
+9.3 Checks
+----------
+
+The checks are listed in the following table.
+
+======================== ===================================================
+Check                    Rule
+======================== ===================================================
+Header fields            RV, GR, port, count and lead of every port in every
+                         departure slot equal the model. Port and count are
+                         compared where RV or GR is set, lead where RV is set
+Strobe                   Exactly in cycle 3 of every timer slot from the first
+                         departure with a processed slot. A strobe for an
+                         earlier departure carries neither RV nor GR
+Ring entries             Valid and select of every output equal the model in
+                         cycle T(t) + 35
+Legal grants             Every grant of the unit is a requested pair of the
+                         shadow, so it is free, not in a control slot, on
+                         schedulable ports, with best effort enabled, a
+                         baseline, an outstanding count and credit. A pair
+                         with one outstanding cell is never granted again
+                         before its request count moves
+Matching                 At most one grant per input and per output. Maximal,
+                         so no requested pair has both ports unmatched
+Round robin              Every requested pair on the start diagonal is granted
+Fairness bound           A pair requested in every data slot of 2 x PORTS
+                         consecutive slots is granted in one of them
+Pools                    ``credit_pool`` never exceeds CREDIT_INIT, and equals
+                         the model whenever the port has been quiet for 24
+                         cycles
+Error pulses             One ``request_error`` or ``credit_error`` pulse per
+                         ignored update or clamp, 1 to 24 cycles after the
+                         update's interface cycle, and no other pulse
+RING_EMPTY               Equal to the model outside the windows of section
+                         9.4, and set at the latest 8 x G + 52 cycles after
+                         best effort is disabled
+Timer                    The timer cycle equals the testbench count
+======================== ===================================================
+
+A run fails when any check fails, when the strobe, ring or pool check never
+ran, or when no grant was made.
+
+The fairness bound follows from the arbiter. Pair (i, j) lies on diagonal
+(j - i) mod PORTS, which is the start diagonal once in every PORTS slots. CONTROL
+is a multiple of 2 x PORTS in both builds, so at most one of two consecutive
+start slots of a diagonal is a control slot. The contention runs report the
+longest wait and the spread of grants per pair.
+
+9.4 Tolerances and stimulus rules
+---------------------------------
+
+The specification does not fix the cycles in the following table, so the
+checks allow the window given.
+
+=========================== ====================================================
+Item                        Window
+=========================== ====================================================
+Error pulses                1 to 24 cycles after the header valid cycle or
+                            the refund cycle
+RING_EMPTY falling          c(t) + 2 to c(t) + 11 for a slot with a grant
+RING_EMPTY rising           T(t) + 34 to T(t) + 35 for the last grant in the
+                            ring
+Pool after CREDIT_INIT      16 cycles in which the pool may still exceed a
+                            lowered CREDIT_INIT
+Pool comparison             Only after 24 cycles without an update, refund or
+                            grant of the port
+=========================== ====================================================
+
+The stimulus keeps the following rules, each because the result would depend
+on an order the testbench does not aim at:
+
+* A CREDIT_INIT write or BE_RESET never shares its effect cycle with a header
+  update or refund of the same port. Refunds are moved one cycle instead.
+* Headers of one port are at least BEATS cycles apart (8 in the production
+  build, 2 in the proof build).
+* Faulty headers are sent on purpose: a request count moved backward, a
+  request count that leads the grant count by 2^15 or more, a credit count
+  moved backward, a credit excess, both a request and a credit fault in one
+  header, and at the proof size a request for an output above PORTS - 1.
+
+9.5 Runs
+--------
+
+``make sched-test`` builds the testbench at both sizes and runs the cases in
+the following table, each with its own seed. It prints the number of runs
+passed and failed and fails if any run fails.
+
+====================== ====== ====== =================================================
+Run                    Size   Slots  Stimulus
+====================== ====== ====== =================================================
+``random_1`` to ``_3`` full   8,000  Random header cycles, bursts, lost grants, absent
+                                     cells, faults and excess credits, port toggles,
+                                     random BE_RESET, random G, a mid-run drain with
+                                     new pools and a new G, four calendars
+``line_card_1``        full   8,000  Consistent line cards at G = 16
+``lead_min_1``         full   8,000  G = 2, then a drain and G = 57
+``lead_max_1``         full   8,000  G = 57, then a drain and G = 2
+``contention_1``       full   4,000  Every pair backlogged with large pools, free and
+                                     alternating-half calendars, shares reported
+``best_effort_1``      full   8,000  Best effort disabled in mid-run with the ring
+                                     draining, every CREDIT_INIT rewritten, line card
+                                     0 with 100 cells for output 3 and 40,000 for
+                                     output 5 reset by BE_RESET, then BE_RESET of
+                                     every third port
+``ports_1``            full   8,000  Ports disabled or in port reset at random, then
+                                     the last port held in port reset with grants in
+                                     the ring
+``reset_1``            full   8,000  Three ``rst_n`` pulses in mid-traffic, each
+                                     followed in its first cycle by a CREDIT_INIT
+                                     write, a BE_RESET and two header updates
+``errors_1``           full   6,000  A queue of 40,000 cells, request counts 2^15
+                                     ahead of the grant count (refused) and 2^15 - 1
+                                     (taken), a request count 2^15 behind, credit
+                                     steps of 2^15 (refused) and 2^15 - 1 (clamped),
+                                     then random faults
+``proof_*``            proof  8,000  The random (seeds 1 and 2), line card,
+                       to            contention, best effort, reset and errors
+                       20,000        stimulus at the proof size
+====================== ====== ====== =================================================

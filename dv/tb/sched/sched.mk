@@ -29,21 +29,21 @@ SCHED_PARAMS_proof := -GPORTS=4 -GSLOTS=16 -GCONTROL=8 -GBEATS=2
 
 # Runs as NAME:SIZE:TEST:SEED:SLOTS
 SCHED_RUNS := \
-    random_1:full:random:1:4000 \
-    random_2:full:random:2:4000 \
-    random_3:full:random:3:4000 \
-    line_card_1:full:line_card:1:4000 \
-    lead_min_1:full:lead_min:1:3000 \
-    lead_max_1:full:lead_max:1:3000 \
-    contention_1:full:contention:1:2000 \
-    best_effort_1:full:best_effort:1:4000 \
-    ports_1:full:ports:1:4000 \
-    reset_1:full:reset:1:3000 \
-    errors_1:full:errors:1:3000 \
+    random_1:full:random:1:8000 \
+    random_2:full:random:2:8000 \
+    random_3:full:random:3:8000 \
+    line_card_1:full:line_card:1:8000 \
+    lead_min_1:full:lead_min:1:8000 \
+    lead_max_1:full:lead_max:1:8000 \
+    contention_1:full:contention:1:4000 \
+    best_effort_1:full:best_effort:1:8000 \
+    ports_1:full:ports:1:8000 \
+    reset_1:full:reset:1:8000 \
+    errors_1:full:errors:1:6000 \
     proof_random_1:proof:random:1:20000 \
     proof_random_2:proof:random:2:20000 \
     proof_line_card_1:proof:line_card:1:8000 \
-    proof_contention_1:proof:contention:1:4000 \
+    proof_contention_1:proof:contention:1:8000 \
     proof_best_effort_1:proof:best_effort:1:8000 \
     proof_reset_1:proof:reset:1:8000 \
     proof_errors_1:proof:errors:1:8000
