@@ -810,7 +810,9 @@ Run                    Size   Slots  Stimulus
 ``contention_1``       full   4,000  Every pair backlogged with large pools, free and
                                      alternating-half calendars, shares reported
 ``best_effort_1``      full   8,000  Best effort disabled in mid-run with the ring
-                                     draining, every CREDIT_INIT rewritten, line card
+                                     draining, a credit clamp followed within a few
+                                     cycles by a lower CREDIT_INIT, every CREDIT_INIT
+                                     rewritten, line card
                                      0 with 100 cells for output 3 and 40,000 for
                                      output 5 reset by BE_RESET, then BE_RESET of
                                      every third port

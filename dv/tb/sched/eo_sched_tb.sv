@@ -1428,6 +1428,10 @@ module eo_sched_tb #(
     wait_slots(slots / 4);
 
     drain_ring();
+
+    // A clamped credit step right before a lower CREDIT_INIT
+    force_credit(1 % PORTS, wrap(longint'(reference.credit_base[1 % PORTS]) + init_level[1 % PORTS] + 5), 0);
+    write_credit_init(1 % PORTS, (init_level[1 % PORTS] + 1) / 2);
     for (int port = 0; port < PORTS; port++) write_credit_init(port, int'(rng.range(2, 20)));
     set_best_effort(1);
     wait_slots(slots / 8);
@@ -1521,13 +1525,13 @@ module eo_sched_tb #(
     wait_slots(2);
   endtask
 
-  task automatic force_credit(int port, int unsigned value);
+  task automatic force_credit(int port, int unsigned value, int settle_slots = 2);
     forced_port   = port;
     forced_credit = 1;
     forced_value  = value;
     forced_valid  = 1;
     while (forced_valid) wait_cycles(1);
-    wait_slots(2);
+    wait_slots(settle_slots);
   endtask
 
   function automatic void report_share(string label);
