@@ -108,6 +108,10 @@ module eo_sched_tb #(
   int unsigned     error_count;
   string           first_error;
 
+  // Updates and unit outputs of one port are printed with +trace_port=N
+  int              trace_port = -1;
+  int              traced_pool;
+
   function automatic void fail(string text);
     error_count++;
     if (first_error == "") first_error = text;
@@ -429,6 +433,10 @@ module eo_sched_tb #(
                value: value};
     reference.push(update);
     shadow.push(update);
+    if (port == trace_port)
+      $display("trace %0d: %s port %0d output %0d value %0d effect %0d, model pool %0d init %0d",
+               now, kind.name(), port, target, value, now + delay, reference.pool[port],
+               reference.credit_init[port]);
   endfunction
 
   function automatic void collect_errors();
@@ -736,6 +744,12 @@ module eo_sched_tb #(
   endfunction
 
   function automatic void monitor();
+    if (trace_port >= 0 && trace_port < PORTS && (event_bus.request_error[trace_port] ||
+        event_bus.credit_error[trace_port] || credit_pool[trace_port] != traced_pool))
+      $display("trace %0d: unit pool %0d request_error %0d credit_error %0d", now,
+               credit_pool[trace_port], event_bus.request_error[trace_port],
+               event_bus.credit_error[trace_port]);
+    if (trace_port >= 0 && trace_port < PORTS) traced_pool = credit_pool[trace_port];
     check_timer();
     if (tx_bus.strobe && timer_bus.cycle != 3)
       fail($sformatf("grant strobe in cycle %0d of a slot", timer_bus.cycle));
@@ -1561,6 +1575,7 @@ module eo_sched_tb #(
     if ($value$plusargs("seed=%d", seed_arg)) seed = longint'(seed_arg);
     run_slots = 4000;
     void'($value$plusargs("slots=%d", run_slots));
+    void'($value$plusargs("trace_port=%d", trace_port));
 
     rng       = new(seed);
     reference = new(PORTS);

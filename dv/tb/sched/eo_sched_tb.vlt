@@ -10,6 +10,9 @@ lint_off -rule BLKSEQ -file "*dv/tb/sched/eo_sched_tb.sv"
 // Integer loop indices and arguments address arrays of PORTS or SLOTS
 // entries, so their upper bits are never read
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/sched/eo_sched_tb.sv" -match "Bits of*"
+
+// Cycle numbers are 64-bit and meet 32-bit counts and 16-bit header fields
+// in plain arithmetic, where the implicit extension is intended
 lint_off -rule WIDTHTRUNC -file "*dv/tb/sched/eo_sched_tb.sv"
 lint_off -rule WIDTHEXPAND -file "*dv/tb/sched/eo_sched_tb.sv"
 
