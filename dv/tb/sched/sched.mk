@@ -22,7 +22,7 @@ SCHED_WAIVERS    := rtl/eo_lint.vlt $(SCHED_DIR)/eo_sched_tb.vlt
 SCHED_FLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall \
                --x-initial unique --x-assign unique \
                --unroll-count 8 --output-split 20000 \
-               --top-module eo_sched_tb -y rtl -j 4
+               --top-module eo_sched_tb -y rtl -j 2
 
 SCHED_PARAMS_full  := -GPORTS=32 -GSLOTS=1024 -GCONTROL=64 -GBEATS=8
 SCHED_PARAMS_proof := -GPORTS=4 -GSLOTS=16 -GCONTROL=8 -GBEATS=2
