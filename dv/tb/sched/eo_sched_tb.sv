@@ -1312,7 +1312,7 @@ module eo_sched_tb #(
     init_port_queue.push_back(port);
     init_value_queue.push_back(value);
     while (init_port_queue.size() > 0) wait_cycles(1);
-    wait_cycles(1);
+    wait_cycles(4);
   endtask
 
   task automatic be_reset(int port);
@@ -1331,7 +1331,11 @@ module eo_sched_tb #(
       write_credit_init(port, int'(rng.range(init_low, init_high)));
     if (lead_value != lead) set_lead(lead_value);
     ports_on('1, '1);
-    wait_slots(SYNC_SLOTS + 2);
+
+    // Every pair needs one GR refresh, which comes once in PORTS slots, before
+    // its line card requests again after a baseline. An input granted in every
+    // slot sends no refresh, so best effort starts only after two rounds.
+    wait_slots(SYNC_SLOTS + 2 * PORTS);
     set_best_effort(1);
   endtask
 
