@@ -831,3 +831,27 @@ Run                    Size   Slots  Stimulus
                        to            contention, best effort, reset and errors
                        20,000        stimulus at the proof size
 ====================== ====== ====== =================================================
+
+9.6 Limits
+----------
+
+The following points are not covered by this testbench:
+
+* The calendar store, receive ports, crossbar and registers are played by the
+  testbench from their interface descriptions. Their own timing is checked by
+  the top-level cases, not here.
+* A CREDIT_INIT write or BE_RESET never shares its effect cycle with another
+  update of the same port, so the order within one cycle is specified but not
+  exercised.
+* Pools are compared with the model only after 24 quiet cycles. In between,
+  only the CREDIT_INIT bound is checked.
+* Error pulses of updates still in flight when ``rst_n`` is asserted are not
+  checked, because the reset discards them.
+* A request for an output above PORTS - 1 can only be sent at the proof size,
+  because the port field has five bits.
+* Best effort is enabled 2 x PORTS slots after the links come up. A line card
+  re-requests after a baseline only when a GR refresh reaches it, and an input
+  granted in every slot sends no refresh, so a pair baselined after its input
+  became busy would stay idle. The runs therefore do not measure recovery from
+  that state.
+* The fill of free pairs (target 4) is measured at the top level, not here.
