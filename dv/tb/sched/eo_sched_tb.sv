@@ -243,6 +243,7 @@ module eo_sched_tb #(
   longint           free_pairs_offered;
   longint           slots_taken;
   longint           resets_done;
+  longint           resets_released;
 
   function automatic int pair(int input_port, int output_port);
     return input_port * PORTS + output_port;
@@ -1230,6 +1231,7 @@ module eo_sched_tb #(
         reset_left--;
         if (reset_left == 0) begin
           rst_n = 1'b1;
+          resets_released++;
           now = 0;
           register_reset();
           clear_pulses();
@@ -1340,9 +1342,11 @@ module eo_sched_tb #(
   endtask
 
   task automatic pulse_reset();
+    longint released = resets_released;
     reset_length  = int'(rng.range(1, 5));
     reset_request = 1;
-    wait_cycles(reset_length + 3);
+    wait (resets_released > released);
+    wait_cycles(2);
   endtask
 
   // Reconfiguration in mid-run: drain, new pools and a new lead
@@ -1434,8 +1438,10 @@ module eo_sched_tb #(
   // Best effort off in mid-run, pools rewritten, and best-effort resets of a
   // line card with a short and a long queue
   task automatic run_best_effort(int slots);
-    int long_pair  = pair(0, 5 % PORTS);
-    int short_pair = pair(0, 3 % PORTS);
+    int     long_pair  = pair(0, 5 % PORTS);
+    int     short_pair = pair(0, 3 % PORTS);
+    longint short_grants;
+    longint long_grants;
     random_timing = 0;
     arrival_rate  = 20;
     burst_max     = 3;
@@ -1458,7 +1464,15 @@ module eo_sched_tb #(
     add_cells(long_pair, 40000);
     wait_slots(slots / 8);
     be_reset(0);
+    short_grants = pair_grants[short_pair];
+    long_grants  = pair_grants[long_pair];
     wait_slots(slots / 4);
+
+    // Both queues of line card 0 are served again after its baseline
+    if (pair_grants[short_pair] == short_grants || pair_grants[long_pair] == long_grants)
+      fail($sformatf("after BE_RESET of port 0, pairs (0, %0d) and (0, %0d) got %0d and %0d grants",
+                     3 % PORTS, 5 % PORTS, pair_grants[short_pair] - short_grants,
+                     pair_grants[long_pair] - long_grants));
     for (int port = 1; port < PORTS; port += 3) be_reset(port);
     wait_slots(slots / 4);
     $display("long queue: %0d cells waiting beyond the request window",
@@ -1507,7 +1521,8 @@ module eo_sched_tb #(
 
   // Boundary reports on a few pairs, then random faults
   task automatic run_errors(int slots);
-    int index = pair(0, 1 % PORTS);
+    int     index = pair(0, 1 % PORTS);
+    longint queue_grants;
     random_timing = 0;
     arrival_rate  = 12;
     burst_max     = 3;
@@ -1524,7 +1539,11 @@ module eo_sched_tb #(
     force_report(0, 1 % PORTS, wrap(longint'(reference.granted[index]) + HALF_RANGE - 1));
     force_credit(2 % PORTS, wrap(longint'(reference.credit_base[2 % PORTS]) + HALF_RANGE));
     force_credit(2 % PORTS, wrap(longint'(reference.credit_base[2 % PORTS]) + HALF_RANGE - 1));
+    queue_grants = pair_grants[index];
     wait_slots(slots / 4);
+    if (pair_grants[index] == queue_grants)
+      fail($sformatf("pair (0, %0d) with a long queue got no grant after the boundary reports",
+                     1 % PORTS));
 
     error_rate  = 60;
     excess_rate = 20;
@@ -1588,7 +1607,9 @@ module eo_sched_tb #(
     foreach (pair_grants[index]) pair_grants[index] = 0;
 
     running    = 1;
-    wait (rst_n === 1'b1);
+
+    // rst_n starts at a random value, so the release is taken from the step
+    wait (resets_released > 0);
     wait_cycles(2);
 
     // Frame numbers near the wrap, loaded while disabled
