@@ -704,7 +704,10 @@ in this order:
 * the wrapped wavefront matching of slot t from diagonal t mod PORTS.
 
 The header fields of slot t are taken from the state after the grants of slot
-t are applied, which is the state used for slot t + 1. The testbench runs two
+t are applied, which is the state used for slot t + 1. A departure without a
+new grant refreshes the pair named by the refresh pointer of its input, which
+starts at 0 after ``rst_n`` and moves on by one after every slot that does not
+grant the input. The testbench runs two
 copies of the model. The reference copy makes its own grants and gives every
 expected value. The shadow copy takes the unit's grants from the strobe and is
 used for the direct checks of section 9.3, so those checks hold for any legal
@@ -849,9 +852,8 @@ The following points are not covered by this testbench:
   checked, because the reset discards them.
 * A request for an output above PORTS - 1 can only be sent at the proof size,
   because the port field has five bits.
-* Best effort is enabled 2 x PORTS slots after the links come up. A line card
-  re-requests after a baseline only when a GR refresh reaches it, and an input
-  granted in every slot sends no refresh, so a pair baselined after its input
-  became busy would stay idle. The runs therefore do not measure recovery from
-  that state.
+* Best effort is enabled 2 x PORTS slots after the links come up, so every
+  pair has seen a GR refresh before its input is busy. Recovery of a pair
+  baselined under full load, which waits for the refresh pointer, is not
+  measured.
 * The fill of free pairs (target 4) is measured at the top level, not here.

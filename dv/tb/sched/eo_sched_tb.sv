@@ -819,6 +819,7 @@ module eo_sched_tb #(
       tx_tag[entry] = departure;
       for (int port = 0; port < PORTS; port++)
         tx_expect[entry][port] = reference.tx_fields(last_take, port);
+      reference.advance_refresh();
     end
     last_take       = info;
     last_take_valid = 1;

@@ -130,6 +130,7 @@ package eo_sched_tb_pkg;
     int          held_output[];
     int          last_output[];
     bit          reset_in_window[];
+    int          refresh_pointer[];
     error_event_t errors[$];
 
     function new(int ports_value);
@@ -149,6 +150,7 @@ package eo_sched_tb_pkg;
       held_output     = new[ports];
       last_output     = new[ports];
       reset_in_window = new[ports];
+      refresh_pointer = new[ports];
       reset();
     endfunction
 
@@ -166,6 +168,7 @@ package eo_sched_tb_pkg;
         held_output[p]    = -1;
         last_output[p]    = -1;
         reset_in_window[p] = 0;
+        refresh_pointer[p] = 0;
       end
       pending.delete();
       errors.delete();
@@ -350,12 +353,13 @@ package eo_sched_tb_pkg;
     endfunction
 
     // Header fields for departure slot t - G, taken in the state of the
-    // next slot: after its window and after the grants of slot t
+    // next slot: after its window and after the grants of slot t. Without a
+    // grant the refresh names the pair of the input's refresh pointer.
     function tx_fields_t tx_fields(slot_context_t info, int input_port);
       tx_fields_t fields;
       int         refresh_port;
       fields       = '{grant: 0, refresh: 0, port: 0, count: 0, lead: 0};
-      refresh_port = ((info.slot - info.lead) % ports + ports) % ports;
+      refresh_port = refresh_pointer[input_port];
       if (last_output[input_port] >= 0) begin
         fields.grant = 1;
         fields.port  = last_output[input_port];
@@ -367,6 +371,14 @@ package eo_sched_tb_pkg;
         fields.count   = granted[pair(input_port, refresh_port)];
       end
       return fields;
+    endfunction
+
+    // The pointer of an input moves on after every slot without a grant to it
+    function void advance_refresh();
+      for (int input_port = 0; input_port < ports; input_port++) begin
+        if (last_output[input_port] < 0)
+          refresh_pointer[input_port] = (refresh_pointer[input_port] + 1) % ports;
+      end
     endfunction
   endclass
 
