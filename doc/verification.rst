@@ -835,7 +835,47 @@ Run                    Size   Slots  Stimulus
                        20,000        stimulus at the proof size
 ====================== ====== ====== =================================================
 
-9.6 Limits
+9.6 Results
+-----------
+
+The results of ``make sched-test`` on the credit scheduler before the refresh
+pointer are given in the following table. The share is the range of grants per
+pair over the run and the wait is the longest run of requested slots without a
+grant.
+
+====================== ========= ============ ===================== =========
+Run                    Verdict   Grants       Share (wait)          Bound
+====================== ========= ============ ===================== =========
+``random_1``           PASS      100,747      12 to 214 (25)        64
+``random_2``           PASS      103,004      22 to 204 (27)        64
+``random_3``           PASS      106,969      16 to 203 (24)        64
+``line_card_1``        PASS      101,388      3 to 244 (8)          64
+``lead_min_1``         PASS      91,781       0 to 244 (9)          64
+``lead_max_1``         PASS      98,171       11 to 257 (10)        64
+``contention_1``       PASS      95,101       31 to 639 (63)        64
+``best_effort_1``      PASS      77,477       18 to 197 (12)        64
+``ports_1``            PASS      98,602       35 to 245 (12)        64
+``reset_1``            PASS      32,600       11 to 73 (12)         64
+``errors_1``           PASS      62,797       10 to 147 (13)        64
+``proof_random_1``     PASS      27,041       615 to 2,776 (5)      8
+``proof_random_2``     PASS      19,484       228 to 2,585 (7)      8
+``proof_line_card_1``  PASS      3,755        152 to 308 (5)        8
+``proof_contention_1`` PASS      21,067       511 to 3,009 (7)      8
+``proof_best_effort_1`` FAIL     4,568        0 to 585 (3)          8
+``proof_reset_1``      PASS      2,243        0 to 208 (3)          8
+``proof_errors_1``     PASS      3,575        0 to 1,085 (2)        8
+====================== ========= ============ ===================== =========
+
+The contention runs reach a wait of 2 x PORTS - 1 slots, the longest the
+arbiter allows. ``proof_best_effort_1`` fails because pair (0, 3) receives no
+grant after the best-effort reset of port 0. Input 0 is granted for its long
+queue in every departure that could refresh pair (0, 3), so the line card never
+learns the baseline. The refresh pointer of section 9.2 of the interface
+specification removes this, and the runs must be repeated once the unit has
+it. A share of 0 in other runs belongs to pairs that the calendar or a
+reserved port never leaves free, or to outputs held without credit.
+
+9.7 Limits
 ----------
 
 The following points are not covered by this testbench:
