@@ -872,8 +872,9 @@ grant after the best-effort reset of port 0. Input 0 is granted for its long
 queue in every departure that could refresh pair (0, 3), so the line card never
 learns the baseline. The refresh pointer of section 9.2 of the interface
 specification removes this, and the runs must be repeated once the unit has
-it. A share of 0 in other runs belongs to pairs that the calendar or a
-reserved port never leaves free, or to outputs held without credit.
+it. The pairs with no grant in the other runs (``lead_min_1``,
+``proof_reset_1`` and ``proof_errors_1``) have not been traced. They pass every
+check, and refresh starvation may explain them as well.
 
 9.7 Limits
 ----------
