@@ -256,9 +256,8 @@ module eo_sched_tb #(
   // ==========================================================================
   // Calendar
   // ==========================================================================
-  // Reserved pairs in one row permute one set of ports, so a port reserved
-  // as output is also reserved as input. The scheduler interface carries a
-  // single reserved vector and this keeps every reading of it equal.
+  // Kinds 1 to 3 reserve a set of ports whose selects permute the set, so
+  // the reserved inputs are the reserved outputs. Kind 4 does not.
 
   function automatic void make_calendar(int kind);
     int order[PORTS];
@@ -967,7 +966,7 @@ module eo_sched_tb #(
     end
   endfunction
 
-  // New cells, credit returns, port changes and resets once per slot
+  // New cells, port changes and random best-effort resets once per slot
   function automatic void slot_start();
     int index;
     int unsigned queued;
