@@ -26,3 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_event_if.sv"
 
 // The unit keeps its own timer copy and reads only part of the broadcast
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_timer_if.sv"
+
+// At the proof size the unit reads only the slot bits below SLOTS
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eo_cal_sched_if.sv" -match "Bits of signal are not used: 'slot'*"
