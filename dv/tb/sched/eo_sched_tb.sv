@@ -388,11 +388,15 @@ module eo_sched_tb #(
     refill_from_backlog(index);
   endfunction
 
+  // Outputs with a changed count or queued cells are reported in turn, so a
+  // pair that waits for a baseline after a BE_RESET is reported again
   function automatic int card_pick(int input_port);
     int output_port;
+    int index;
     for (int step = 0; step < PORTS; step++) begin
       output_port = (card_next[input_port] + step) % PORTS;
-      if (card_dirty[pair(input_port, output_port)]) begin
+      index       = pair(input_port, output_port);
+      if (card_dirty[index] || card_req[index] != card_known[index]) begin
         card_next[input_port] = (output_port + 1) % PORTS;
         return output_port;
       end
