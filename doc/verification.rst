@@ -664,8 +664,9 @@ Receive ports     One header per slot at a fixed link offset of 0 to 24, or
                   header presented in cycle v stands for beat 0 at the pins in
                   cycle v - 2
 Line cards        Cumulative request counts per pair within 32,767 of the known
-                  grant count, a backlog beyond that, re-requests of grants
-                  found lost through the RV count or the GR refresh, and
+                  grant count, reported in turn for every output with a new
+                  count or queued cells, a backlog beyond that, re-requests of
+                  grants found lost through the RV count or the GR refresh, and
                   egress credits returned 13 to 213 cycles (13 to 33 in the
                   contention runs) after the ring entry of a delivered cell
                   is read. Faults are added on purpose (section 9.4)
@@ -815,7 +816,7 @@ Run                    Size   Slots  Stimulus
 ``best_effort_1``      full   8,000  Best effort disabled in mid-run with the ring
                                      draining, a credit clamp followed within a few
                                      cycles by a lower CREDIT_INIT, every CREDIT_INIT
-                                     rewritten, line card
+                                     rewritten, then a free calendar while line card
                                      0 with 100 cells for output 3 and 40,000 for
                                      output 5 reset by BE_RESET, then BE_RESET of
                                      every third port

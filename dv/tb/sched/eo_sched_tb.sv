@@ -1464,6 +1464,9 @@ module eo_sched_tb #(
     set_best_effort(1);
     wait_slots(slots / 8);
 
+    // A free calendar from here on, because at the proof size a random one
+    // can leave pair (0, 3) free only in slots whose diagonal order blocks it
+    make_calendar(0);
     add_cells(short_pair, 100);
     add_cells(long_pair, 40000);
     wait_slots(slots / 8);
