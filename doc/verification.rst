@@ -816,9 +816,10 @@ Run                    Size   Slots  Stimulus
 ``best_effort_1``      full   8,000  Best effort disabled in mid-run with the ring
                                      draining, a credit clamp followed within a few
                                      cycles by a lower CREDIT_INIT, every CREDIT_INIT
-                                     rewritten, then a free calendar while line card
-                                     0 with 100 cells for output 3 and 40,000 for
-                                     output 5 reset by BE_RESET, then BE_RESET of
+                                     rewritten. Then a free calendar, 100 cells for
+                                     output 3 and 40,000 for output 5 queued on line
+                                     card 0, a BE_RESET of port 0 after which both
+                                     queues must receive grants, and a BE_RESET of
                                      every third port
 ``ports_1``            full   8,000  Ports disabled or in port reset at random, then
                                      the last port held in port reset with grants in
@@ -830,7 +831,8 @@ Run                    Size   Slots  Stimulus
                                      ahead of the grant count (refused) and 2^15 - 1
                                      (taken), a request count 2^15 behind, credit
                                      steps of 2^15 (refused) and 2^15 - 1 (clamped),
-                                     then random faults
+                                     the long queue then receiving grants, then
+                                     random faults
 ``proof_*``            proof  8,000  The random (seeds 1 and 2), line card,
                        to            contention, best effort, reset and errors
                        20,000        stimulus at the proof size
