@@ -841,43 +841,45 @@ Run                    Size   Slots  Stimulus
 9.6 Results
 -----------
 
-The results of ``make sched-test`` on the credit scheduler before the refresh
+The results of ``make sched-test`` on the credit scheduler with the refresh
 pointer are given in the following table. The share is the range of grants per
-pair over the run and the wait is the longest run of requested slots without a
-grant.
+pair over the run, and the wait is the longest run of requested slots without
+a grant, against the bound of 2 x PORTS slots.
 
-====================== ========= ============ ===================== =========
-Run                    Verdict   Grants       Share (wait)          Bound
-====================== ========= ============ ===================== =========
-``random_1``           PASS      100,747      12 to 214 (25)        64
-``random_2``           PASS      103,004      22 to 204 (27)        64
-``random_3``           PASS      106,969      16 to 203 (24)        64
-``line_card_1``        PASS      101,388      3 to 244 (8)          64
-``lead_min_1``         PASS      91,781       0 to 244 (9)          64
-``lead_max_1``         PASS      98,171       11 to 257 (10)        64
-``contention_1``       PASS      95,101       31 to 639 (63)        64
-``best_effort_1``      PASS      77,477       18 to 197 (12)        64
-``ports_1``            PASS      98,602       35 to 245 (12)        64
-``reset_1``            PASS      32,600       11 to 73 (12)         64
-``errors_1``           PASS      62,797       10 to 147 (13)        64
-``proof_random_1``     PASS      27,041       615 to 2,776 (5)      8
-``proof_random_2``     PASS      19,484       228 to 2,585 (7)      8
-``proof_line_card_1``  PASS      3,755        152 to 308 (5)        8
-``proof_contention_1`` PASS      21,067       511 to 3,009 (7)      8
-``proof_best_effort_1`` FAIL     4,568        0 to 585 (3)          8
-``proof_reset_1``      PASS      2,243        0 to 208 (3)          8
-``proof_errors_1``     PASS      3,575        0 to 1,085 (2)        8
-====================== ========= ============ ===================== =========
+======================== ======= ======== ================ ==== =====
+Run                      Verdict Grants   Share            Wait Bound
+======================== ======= ======== ================ ==== =====
+``random_1``             PASS    97,727   17 to 206        31   64
+``random_2``             PASS    101,984  33 to 198        30   64
+``random_3``             PASS    99,115   15 to 223        23   64
+``line_card_1``          PASS    101,305  3 to 252         11   64
+``lead_min_1``           PASS    93,115   2 to 235         12   64
+``lead_max_1``           PASS    95,375   6 to 233         9    64
+``contention_1``         PASS    94,973   31 to 574        63   64
+``best_effort_1``        PASS    75,090   16 to 146        34   64
+``ports_1``              PASS    99,046   40 to 278        12   64
+``reset_1``              PASS    31,675   6 to 68          12   64
+``errors_1``             PASS    63,251   17 to 139        13   64
+``proof_random_1``       PASS    28,586   319 to 2,700     7    8
+``proof_random_2``       PASS    21,709   342 to 2,610     3    8
+``proof_line_card_1``    PASS    3,735    98 to 323        4    8
+``proof_contention_1``   PASS    21,068   510 to 3,009     7    8
+``proof_best_effort_1``  PASS    5,417    89 to 1,327      7    8
+``proof_reset_1``        PASS    3,024    0 to 473         3    8
+``proof_errors_1``       PASS    3,451    0 to 1,051       2    8
+======================== ======= ======== ================ ==== =====
 
 The contention runs reach a wait of 2 x PORTS - 1 slots, the longest the
-arbiter allows. ``proof_best_effort_1`` fails because pair (0, 3) receives no
-grant after the best-effort reset of port 0. Input 0 is granted for its long
-queue in every departure that could refresh pair (0, 3), so the line card never
-learns the baseline. The refresh pointer of section 9.2 of the interface
-specification removes this, and the runs must be repeated once the unit has
-it. The pairs with no grant in the other runs (``lead_min_1``,
-``proof_reset_1`` and ``proof_errors_1``) have not been traced. They pass every
-check, and refresh starvation may explain them as well.
+arbiter allows. The two pairs without a grant in ``proof_reset_1`` and
+``proof_errors_1`` have not been traced. Both runs pass every check.
+
+Before the refresh pointer, ``proof_best_effort_1`` failed because pair (0, 3)
+received no grant after the best-effort reset of port 0. Input 0 was granted
+for its long queue in every departure that could refresh pair (0, 3), so its
+line card never learned the baseline. Two faults of the testbench hid behind
+the same symptom and were corrected: line cards reported only changed counts,
+and the random proof-size calendar left pair (0, 3) free only in slots whose
+diagonal order blocked it.
 
 9.7 Limits
 ----------
