@@ -869,6 +869,7 @@ Run                      Verdict Grants   Share            Wait Bound
 ``proof_errors_1``       PASS    3,451    0 to 1,051       2    8
 ======================== ======= ======== ================ ==== =====
 
+With both builds in place, ``make -j 2 sched-test`` ran the 18 runs in 187 s.
 The contention runs reach a wait of 2 x PORTS - 1 slots, the longest the
 arbiter allows. The two pairs without a grant in ``proof_reset_1`` and
 ``proof_errors_1`` have not been traced. Both runs pass every check.
