@@ -59,6 +59,7 @@ module eo_sched_tb #(
   assign event_bus.sync             = '0;
   assign event_bus.tx_data          = '0;
   assign event_bus.tx_idle          = '0;
+  assign event_bus.tx_unsent        = '0;
   assign event_bus.missing_reserved = '0;
   assign event_bus.unused_grant     = '0;
 
