@@ -708,11 +708,12 @@ The header fields of slot t are taken from the state after the grants of slot
 t are applied, which is the state used for slot t + 1. A departure without a
 new grant refreshes the pair named by the refresh pointer of its input, which
 starts at 0 after ``rst_n`` and moves on by one after every slot that does not
-grant the input. The testbench runs two
-copies of the model. The reference copy makes its own grants and gives every
-expected value. The shadow copy takes the unit's grants from the strobe and is
-used for the direct checks of section 9.3, so those checks hold for any legal
-matching.
+grant the input.
+
+The testbench runs two copies of the model. The reference copy makes its own
+grants and gives every expected value. The shadow copy takes the unit's grants
+from the strobe and is used for the direct checks of section 9.3, so those
+checks hold for any legal matching.
 
 9.3 Checks
 ----------
