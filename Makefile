@@ -100,7 +100,7 @@ include dv/tb/engine/engine.mk
 include dv/tb/sched/sched.mk
 include dv/formal/formal.mk
 
-test: model-test engine-test tb-test
+test: model-test engine-test sched-test tb-test
 
 SPACING_JOBS ?= 4
 

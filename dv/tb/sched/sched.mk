@@ -19,10 +19,10 @@ SCHED_SOURCES    := rtl/eo_pkg.sv $(SCHED_INTERFACES) rtl/eo_frame_timer.sv $(SC
                     $(SCHED_CHECKER) $(SCHED_DIR)/eo_sched_tb_pkg.sv $(SCHED_DIR)/eo_sched_tb.sv
 SCHED_WAIVERS    := rtl/eo_lint.vlt $(SCHED_DIR)/eo_sched_tb.vlt
 
-SCHED_FLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall \
+SCHED_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ns/1ps --assert -Wall \
                --x-initial unique --x-assign unique \
                --unroll-count 8 --output-split 20000 \
-               --top-module eo_sched_tb -y rtl -j 2
+               --top-module eo_sched_tb -y rtl
 
 SCHED_PARAMS_full  := -GPORTS=32 -GSLOTS=1024 -GCONTROL=64 -GBEATS=8
 SCHED_PARAMS_proof := -GPORTS=4 -GSLOTS=16 -GCONTROL=8 -GBEATS=2
@@ -59,6 +59,10 @@ $(SCHED_BUILD)/full/Veo_sched_tb $(SCHED_BUILD)/proof/Veo_sched_tb: \
 	@mkdir -p $(@D)
 	verilator $(SCHED_FLAGS) $(SCHED_PARAMS_$*) -Mdir $(@D) -o Veo_sched_tb \
 	    $(SCHED_WAIVERS) $(SCHED_SOURCES) > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+	$(verilator_compile) >> $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+
+$(SCHED_BUILD)/full/Veo_sched_tb: $(call coverage_stamp,$(SCHED_BUILD)/full)
+$(SCHED_BUILD)/proof/Veo_sched_tb: $(call coverage_stamp,$(SCHED_BUILD)/proof)
 
 # ============================================================================
 # Runs
@@ -72,7 +76,7 @@ $(SCHED_RESULTS)/$(call sched_field,$(1),1).log: $(SCHED_BUILD)/$(call sched_fie
 	@mkdir -p $$(@D)
 	@timeout $(SCHED_TIMEOUT) $$< +name=$(call sched_field,$(1),1) \
 	    +test=$(call sched_field,$(1),3) +seed=$(call sched_field,$(1),4) \
-	    +slots=$(call sched_field,$(1),5) \
+	    +slots=$(call sched_field,$(1),5) $$(call coverage_file,$$@) \
 	    +verilator+rand+reset+2 +verilator+seed+$(call sched_field,$(1),4) \
 	    +verilator+quiet > $$@.run 2>&1; \
 	status=$$$$?; \
@@ -95,10 +99,4 @@ SCHED_LOGS := $(foreach run,$(SCHED_RUNS),$(SCHED_RESULTS)/$(call sched_field,$(
 .PHONY: sched-test
 
 sched-test: $(SCHED_LOGS)
-	@passed=0; failed=0; \
-	for log in $(SCHED_LOGS); do \
-	    if tail -n 1 $$log | grep -q '^PASS '; then passed=$$((passed + 1)); \
-	    else failed=$$((failed + 1)); fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@$(call count_verdicts,$(SCHED_LOGS))
