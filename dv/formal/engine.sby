@@ -1,0 +1,43 @@
+# ----------------------------------------------------------------------------
+# engine.sby : schedule unit decomposition proof, bounded
+# ----------------------------------------------------------------------------
+
+[tasks]
+within
+over
+reach
+
+[options]
+within: mode bmc
+within: depth 520
+over: mode bmc
+over: depth 80
+reach: mode cover
+reach: depth 260
+
+[engines]
+within: abc bmc3
+over: abc bmc3
+reach: smtbmc yices
+
+[script]
+within: read_slang --no-synthesis-define -DFORMAL -G WITHIN=1 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+over: read_slang --no-synthesis-define -DFORMAL -G WITHIN=0 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+reach: read_slang --no-synthesis-define -DFORMAL -G WITHIN=1 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+prep -top eo_engine_formal
+
+[files]
+rtl/eo_pkg.sv
+rtl/eo_spread_pkg.sv
+rtl/eo_engine_host_if.sv
+rtl/eo_cal_write_if.sv
+rtl/eo_perm_if.sv
+rtl/eo_ram_1r1w.sv
+rtl/eo_engine_check.sv
+rtl/eo_engine_min_tree.sv
+rtl/eo_schedule_engine.sv
+rtl/eo_perm_fifo.sv
+rtl/eo_slot_spreader.sv
+rtl/eo_schedule_unit.sv
+rtl/eo_decomposition_checker.sv
+dv/formal/eo_engine_formal.sv

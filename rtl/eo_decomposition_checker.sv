@@ -1,0 +1,388 @@
+// ----------------------------------------------------------------------------
+// eo_decomposition_checker.sv : permutation stream checked against the demand
+// ----------------------------------------------------------------------------
+
+module eo_decomposition_checker #(
+    parameter  int PORTS    = eo_pkg::NUM_PORTS,
+    parameter  int SLOTS    = eo_pkg::SLOTS_PER_FRAME,
+    parameter  int CONTROL  = eo_pkg::CONTROL_PERIOD,
+    localparam int ROW_W    = $clog2(PORTS),
+    localparam int INDEX_W  = 2 * eo_pkg::PORT_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Demand window and control
+    input logic                         host_req,
+    input logic                         host_write,
+    input logic [          INDEX_W-1:0] host_index,
+    input logic [eo_pkg::DEMAND_W-1:0]  host_write_demand,
+    input logic                         host_ack,
+    input logic                         host_error,
+    input logic                         start,
+    input logic                         abort,
+    input logic                         busy,
+    input logic                         done_event,
+    input logic                         demand_error_event,
+    input logic                         internal_error_event,
+    input logic [   eo_pkg::PORT_W:0]   error_index,
+
+    // Permutation stream
+    input logic                                              perm_valid,
+    input logic                                              perm_ready,
+    input logic [eo_pkg::DEMAND_W-1:0]                       perm_weight,
+    input logic [           PORTS-1:0][  eo_pkg::PORT_W-1:0] perm_select,
+    input logic [           PORTS-1:0][eo_pkg::DEMAND_W-1:0] perm_count,
+
+    // Shadow writes
+    input logic                        write_valid,
+    input logic                        write_ready,
+    input logic [eo_pkg::SLOT_W-1:0]   write_row
+);
+  import eo_pkg::*;
+
+  // ==========================================================================
+  // Bounds
+  // ==========================================================================
+  // The cycle bound counts the steps of the algorithm at the cycles the
+  // engine spends on each: two passes over the demand, at most N^2
+  // augmentations of at most N search levels and N - 1 parent choices, at
+  // most N^2 - N + 1 permutations and C shadow rows.
+
+  localparam int CAPACITY     = SLOTS - SLOTS / CONTROL;
+  localparam int PERM_BOUND   = PORTS * PORTS - PORTS + 1;
+  localparam int TREE_LATENCY = (ROW_W + 1) / 2;
+  localparam int PASS_CYCLES  = 2 * PORTS * PORTS + 8;
+  localparam int AUGMENT_CYCLES = 2 + PORTS + (PORTS - 1) * (TREE_LATENCY + 3);
+  localparam int PERM_CYCLES  = TREE_LATENCY + 7;
+  localparam int CYCLE_BOUND  = PASS_CYCLES + PORTS * PORTS * AUGMENT_CYCLES +
+      PERM_BOUND * PERM_CYCLES + CAPACITY + 4;
+  localparam int SUM_W        = DEMAND_W + ROW_W + 1;
+  localparam int CYCLE_W      = $clog2(CYCLE_BOUND + 2) + 1;
+  localparam int TOTAL_W      = $clog2(PERM_BOUND + 2) + 1;
+  localparam int ROW_INDEX_W  = $clog2(SLOTS);
+
+  typedef logic [DEMAND_W-1:0] value_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // ==========================================================================
+  // Demand shadow
+  // ==========================================================================
+  // Every accepted write of the window is copied. A run is checked only when
+  // every entry has been written since reset.
+
+  value_t [PORTS-1:0][PORTS-1:0] demand_q;
+  logic   [PORTS-1:0][PORTS-1:0] known_q;
+  logic                          demand_take;
+  logic                          index_in_range;
+
+  assign index_in_range = (PORT_W + 1)'(host_index[PORT_W+:PORT_W]) < (PORT_W + 1)'(PORTS) &&
+      (PORT_W + 1)'(host_index[0+:PORT_W]) < (PORT_W + 1)'(PORTS);
+  assign demand_take = host_req && host_ack && !host_error && host_write && index_in_range;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      known_q <= '0;
+    end else if (demand_take) begin
+      known_q[ROW_W'(host_index[PORT_W+:PORT_W])][ROW_W'(host_index[0+:PORT_W])] <= 1'b1;
+    end
+    if (demand_take) begin
+      demand_q[ROW_W'(host_index[PORT_W+:PORT_W])][ROW_W'(host_index[0+:PORT_W])] <=
+          host_write_demand;
+    end
+  end
+
+  // ==========================================================================
+  // Line check and stuffing
+  // ==========================================================================
+
+  sum_t   [PORTS-1:0]            row_sum;
+  sum_t   [PORTS-1:0]            column_sum;
+  logic                          over;
+  logic   [PORT_W:0]             expected_index;
+  value_t [PORTS-1:0][PORTS-1:0] stuffed;
+
+  always_comb begin
+    sum_t [PORTS-1:0] row_left;
+    sum_t [PORTS-1:0] column_left;
+    sum_t             fill;
+
+    row_sum    = '0;
+    column_sum = '0;
+    for (int row = 0; row < PORTS; row++) begin
+      for (int column = 0; column < PORTS; column++) begin
+        row_sum[row]       = row_sum[row] + SUM_W'(demand_q[row][column]);
+        column_sum[column] = column_sum[column] + SUM_W'(demand_q[row][column]);
+      end
+    end
+
+    // First offending line, rows before columns
+    over           = 1'b0;
+    expected_index = '0;
+    for (int column = PORTS - 1; column >= 0; column--) begin
+      if (column_sum[column] > SUM_W'(CAPACITY)) begin
+        over           = 1'b1;
+        expected_index = {1'b1, PORT_W'(column)};
+      end
+    end
+    for (int row = PORTS - 1; row >= 0; row--) begin
+      if (row_sum[row] > SUM_W'(CAPACITY)) begin
+        over           = 1'b1;
+        expected_index = {1'b0, PORT_W'(row)};
+      end
+    end
+
+    // North-west corner
+    for (int line = 0; line < PORTS; line++) begin
+      row_left[line]    = SUM_W'(CAPACITY) - row_sum[line];
+      column_left[line] = SUM_W'(CAPACITY) - column_sum[line];
+    end
+    for (int row = 0; row < PORTS; row++) begin
+      for (int column = 0; column < PORTS; column++) begin
+        fill = row_left[row] < column_left[column] ? row_left[row] : column_left[column];
+        stuffed[row][column] = demand_q[row][column] + DEMAND_W'(fill);
+        row_left[row]       = row_left[row] - fill;
+        column_left[column] = column_left[column] - fill;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Working matrices
+  // ==========================================================================
+  // residual_q is D' and unreserved_q is R', both updated by every
+  // permutation taken from the engine.
+
+  logic                          run_start;
+  logic                          checking_q;
+  logic                          over_q;
+  logic   [PORT_W:0]             expected_index_q;
+  value_t [PORTS-1:0][PORTS-1:0] residual_q;
+  value_t [PORTS-1:0][PORTS-1:0] unreserved_q;
+  sum_t                          given_q;
+  logic   [TOTAL_W-1:0]          perm_total_q;
+  logic   [CYCLE_W-1:0]          cycles_q;
+  logic   [SLOTS-1:0]            written_q;
+  logic                          perm_take;
+  logic                          write_take;
+  logic                          write_wait;
+  logic                          run_end;
+  logic                          row_in_frame;
+
+  assign run_start  = start && !busy;
+  assign perm_take  = perm_valid && perm_ready;
+  assign write_take = write_valid && write_ready;
+  assign write_wait = write_valid && !write_ready;
+  assign row_in_frame = (SLOT_W + 1)'(write_row) < (SLOT_W + 1)'(SLOTS);
+  assign run_end    = done_event || demand_error_event || internal_error_event ||
+      (abort && busy);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+    end else if (run_start) begin
+      checking_q <= known_q == '1;
+    end else if (run_end) begin
+      checking_q <= 1'b0;
+    end
+
+    if (run_start) begin
+      over_q           <= over;
+      expected_index_q <= expected_index;
+      residual_q       <= stuffed;
+      unreserved_q     <= demand_q;
+      given_q          <= '0;
+      perm_total_q     <= '0;
+      cycles_q         <= '0;
+      written_q        <= '0;
+    end else begin
+      if (perm_take) begin
+        for (int column = 0; column < PORTS; column++) begin
+          residual_q[ROW_W'(perm_select[column])][column] <=
+              residual_q[ROW_W'(perm_select[column])][column] - perm_weight;
+          unreserved_q[ROW_W'(perm_select[column])][column] <=
+              unreserved_q[ROW_W'(perm_select[column])][column] - perm_count[column];
+        end
+        given_q      <= given_q + SUM_W'(perm_weight);
+        perm_total_q <= perm_total_q + 1'b1;
+      end
+      if (busy && !write_wait && cycles_q != '1) cycles_q <= cycles_q + 1'b1;
+      if (write_take && row_in_frame) written_q[ROW_INDEX_W'(write_row)] <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Permutation checks
+  // ==========================================================================
+
+  logic   stream_permutation;
+  logic   stream_in_support;
+  logic   stream_weight;
+  logic   stream_counts;
+  value_t least;
+
+  always_comb begin
+    stream_permutation = 1'b1;
+    stream_in_support  = 1'b1;
+    stream_counts      = 1'b1;
+    least              = '1;
+    for (int column = 0; column < PORTS; column++) begin
+      logic [ROW_W-1:0] row;
+      value_t           share;
+      row = ROW_W'(perm_select[column]);
+      if ((PORT_W + 1)'(perm_select[column]) >= (PORT_W + 1)'(PORTS)) stream_permutation = 1'b0;
+      for (int other = column + 1; other < PORTS; other++) begin
+        if (perm_select[other] == perm_select[column]) stream_permutation = 1'b0;
+      end
+      if (residual_q[row][column] == '0) stream_in_support = 1'b0;
+      if (residual_q[row][column] < least) least = residual_q[row][column];
+      share = perm_weight < unreserved_q[row][column] ? perm_weight : unreserved_q[row][column];
+      if (perm_count[column] != share) stream_counts = 1'b0;
+    end
+    stream_weight = perm_weight == least;
+  end
+
+  // ==========================================================================
+  // Run checks
+  // ==========================================================================
+
+  logic residual_clear;
+  logic rows_complete;
+  logic row_is_data;
+  logic row_fresh;
+
+  always_comb begin
+    residual_clear = residual_q == '0 && unreserved_q == '0;
+    rows_complete  = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!is_control_slot(SLOT_W'(slot), CONTROL) && !written_q[slot]) rows_complete = 1'b0;
+    end
+  end
+
+  assign row_is_data = row_in_frame && !is_control_slot(write_row, CONTROL);
+  assign row_fresh   = !written_q[ROW_INDEX_W'(write_row)];
+
+  logic check_perm;
+  logic check_write;
+  logic check_done;
+  logic check_error;
+
+  assign check_perm  = rst_n && checking_q && perm_valid;
+  assign check_write = rst_n && checking_q && write_take;
+  assign check_done  = rst_n && checking_q && done_event;
+  assign check_error = rst_n && checking_q && demand_error_event;
+
+`ifndef FORMAL
+
+  // ==========================================================================
+  // Concurrent properties
+  // ==========================================================================
+
+  a_perm_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |->
+      stream_permutation);
+
+  a_perm_in_support :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |->
+      stream_in_support);
+
+  a_perm_weight :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |->
+      stream_weight);
+
+  a_perm_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |->
+      stream_counts);
+
+  a_perm_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |->
+      perm_total_q < TOTAL_W'(PERM_BOUND));
+
+  a_perm_none_over :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && over_q |-> !perm_valid);
+
+  a_cycle_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q |->
+      cycles_q <= CYCLE_W'(CYCLE_BOUND));
+
+  a_write_data_row :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && write_take |->
+      row_is_data && row_fresh);
+
+  a_done_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && done_event |->
+      !over_q && given_q == SUM_W'(CAPACITY) && residual_clear && rows_complete);
+
+  a_error_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && demand_error_event |->
+      over_q && error_index == expected_index_q);
+
+  a_no_internal_error :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q |-> !internal_error_event);
+
+`else
+
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (check_perm) begin
+      a_perm_permutation : assert (stream_permutation);
+      a_perm_in_support : assert (stream_in_support);
+      a_perm_weight : assert (stream_weight);
+      a_perm_counts : assert (stream_counts);
+      a_perm_bound : assert (perm_total_q < TOTAL_W'(PERM_BOUND));
+      a_perm_none_over : assert (!over_q);
+    end
+    if (rst_n && checking_q) begin
+      a_cycle_bound : assert (cycles_q <= CYCLE_W'(CYCLE_BOUND));
+      a_no_internal_error : assert (!internal_error_event);
+    end
+    if (check_write) begin
+      a_write_data_row : assert (row_is_data && row_fresh);
+    end
+    if (check_done) begin
+      a_done_complete : assert (!over_q && given_q == SUM_W'(CAPACITY) && residual_clear &&
+                                rows_complete);
+    end
+    if (check_error) begin
+      a_error_expected : assert (over_q && error_index == expected_index_q);
+    end
+  end
+
+`endif
+
+endmodule
+
+`ifndef SYNTHESIS
+bind eo_schedule_unit eo_decomposition_checker #(
+    .PORTS  (PORTS),
+    .SLOTS  (SLOTS),
+    .CONTROL(CONTROL)
+) u_decomposition_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .host_req            (host.req),
+    .host_write          (host.write),
+    .host_index          (host.index),
+    .host_write_demand   (host.write_demand),
+    .host_ack            (host.ack),
+    .host_error          (host.error),
+    .start               (host.start),
+    .abort               (host.abort),
+    .busy                (host.busy),
+    .done_event          (host.done_event),
+    .demand_error_event  (host.demand_error_event),
+    .internal_error_event(host.internal_error_event),
+    .error_index         (host.error_index),
+    .perm_valid          (engine_perm.valid),
+    .perm_ready          (engine_perm.ready),
+    .perm_weight         (engine_perm.weight),
+    .perm_select         (engine_perm.select),
+    .perm_count          (engine_perm.count),
+    .write_valid         (calendar.valid),
+    .write_ready         (calendar.ready),
+    .write_row           (calendar.row)
+);
+`endif
