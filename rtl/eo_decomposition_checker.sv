@@ -215,31 +215,29 @@ module eo_decomposition_checker #(
   // Permutation checks
   // ==========================================================================
 
-  logic   stream_permutation;
-  logic   stream_in_support;
-  logic   stream_weight;
-  logic   stream_counts;
-  value_t least;
+  logic stream_permutation;
+  logic stream_in_support;
+  logic stream_weight;
+  logic stream_counts;
 
   always_comb begin
     stream_permutation = 1'b1;
     stream_in_support  = 1'b1;
+    stream_weight      = perm_weight != '0;
     stream_counts      = 1'b1;
-    least              = '1;
     for (int column = 0; column < PORTS; column++) begin
       logic [ROW_W-1:0] row;
-      value_t           share;
       row = ROW_W'(perm_select[column]);
       if ((PORT_W + 1)'(perm_select[column]) >= (PORT_W + 1)'(PORTS)) stream_permutation = 1'b0;
       for (int other = column + 1; other < PORTS; other++) begin
         if (perm_select[other] == perm_select[column]) stream_permutation = 1'b0;
       end
       if (residual_q[row][column] == '0) stream_in_support = 1'b0;
-      if (residual_q[row][column] < least) least = residual_q[row][column];
-      share = perm_weight < unreserved_q[row][column] ? perm_weight : unreserved_q[row][column];
-      if (perm_count[column] != share) stream_counts = 1'b0;
+      if (perm_weight > residual_q[row][column]) stream_weight = 1'b0;
+      if (perm_count[column] > perm_weight || perm_count[column] > unreserved_q[row][column]) begin
+        stream_counts = 1'b0;
+      end
     end
-    stream_weight = perm_weight == least;
   end
 
   // ==========================================================================

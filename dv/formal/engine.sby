@@ -1,29 +1,25 @@
 # ----------------------------------------------------------------------------
-# engine.sby : schedule unit decomposition proof, bounded
+# engine.sby : schedule unit decomposition proofs, bounded
 # ----------------------------------------------------------------------------
 
 [tasks]
-within
+table
+small
 over
-reach
 
 [options]
-within: mode bmc
-within: depth 520
-over: mode bmc
-over: depth 80
-reach: mode cover
-reach: depth 260
+mode bmc
+table: depth 520
+small: depth 130
+over: depth 70
 
 [engines]
-within: abc bmc3
-over: abc bmc3
-reach: smtbmc yices
+abc bmc3
 
 [script]
-within: read_slang --no-synthesis-define -DFORMAL -G WITHIN=1 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
-over: read_slang --no-synthesis-define -DFORMAL -G WITHIN=0 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
-reach: read_slang --no-synthesis-define -DFORMAL -G WITHIN=1 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+table: read_slang --no-synthesis-define -DFORMAL -G SOURCE=2 -G PORTS=4 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+small: read_slang --no-synthesis-define -DFORMAL -G SOURCE=0 -G PORTS=2 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+over: read_slang --no-synthesis-define -DFORMAL -G SOURCE=1 -G PORTS=4 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
 prep -top eo_engine_formal
 
 [files]

@@ -8,16 +8,16 @@ module eo_engine_formal #(
     parameter int PORTS   = 4,
     parameter int SLOTS   = 16,
     parameter int CONTROL = 8,
-    parameter bit WITHIN  = 1,
-    parameter int ENTRY_MAX = 1023
+    parameter int SOURCE  = 0
 ) (
     input logic clk,
 
     input logic abort_request,
     input logic write_ready,
 
-    // Demand, held constant
-    input logic [PORTS*PORTS-1:0][eo_pkg::DEMAND_W-1:0] demand
+    // Demand or table choice, held constant
+    input logic [PORTS*PORTS-1:0][eo_pkg::DEMAND_W-1:0] free_demand,
+    input logic [                                  2:0] choice
 );
   import eo_pkg::*;
 
@@ -53,20 +53,64 @@ module eo_engine_formal #(
   // ==========================================================================
   // Demand
   // ==========================================================================
-  // With WITHIN set every line sum is at most C, otherwise the run may end
-  // in a demand error.
+  // SOURCE picks the demand: 0 free with every line sum at most C, 1 free
+  // with at least one line above C, 2 one of the proof-size matrices below.
+  // Solvers do not finish a free demand at four ports beyond the first
+  // permutations, so the table gives whole runs at four ports.
 
+  localparam int SOURCE_WITHIN = 0;
+  localparam int SOURCE_OVER   = 1;
+  localparam int SOURCE_TABLE  = 2;
+  localparam int TABLE_SIZE    = 6;
+
+  typedef logic [15:0][DEMAND_W-1:0] matrix_t;
+
+  // Rows are input 3 down to input 0, columns output 3 down to output 0
+  localparam matrix_t TABLE[TABLE_SIZE] = '{
+      '{10'd2, 10'd1, 10'd5, 10'd2,  10'd2, 10'd4, 10'd2, 10'd2,
+        10'd4, 10'd4, 10'd1, 10'd1,  10'd3, 10'd2, 10'd2, 10'd2},
+      '{10'd1, 10'd5, 10'd1, 10'd4,  10'd3, 10'd4, 10'd3, 10'd1,
+        10'd1, 10'd3, 10'd5, 10'd2,  10'd2, 10'd1, 10'd2, 10'd5},
+      '{10'd2, 10'd2, 10'd4, 10'd5,  10'd5, 10'd4, 10'd2, 10'd1,
+        10'd3, 10'd4, 10'd4, 10'd1,  10'd2, 10'd2, 10'd1, 10'd7},
+      '{10'd1, 10'd3, 10'd3, 10'd3,  10'd3, 10'd2, 10'd3, 10'd3,
+        10'd1, 10'd4, 10'd3, 10'd4,  10'd2, 10'd3, 10'd3, 10'd3},
+      '{10'd0, 10'd0, 10'd0, 10'd0,  10'd0, 10'd0, 10'd0, 10'd0,
+        10'd0, 10'd0, 10'd0, 10'd0,  10'd0, 10'd0, 10'd0, 10'd0},
+      '{10'd0, 10'd0, 10'd2, 10'd0,  10'd0, 10'd0, 10'd0, 10'd0,
+        10'd0, 10'd14, 10'd0, 10'd0,  10'd0, 10'd0, 10'd0, 10'd3}
+  };
+
+  logic [ENTRIES-1:0][DEMAND_W-1:0] demand;
   logic [ENTRIES-1:0][DEMAND_W-1:0] past_demand;
+  logic [          2:0]             past_choice;
 
-  always_ff @(posedge clk) past_demand <= demand;
+  always_ff @(posedge clk) begin
+    past_demand <= free_demand;
+    past_choice <= choice;
+  end
 
   always_comb begin
-    if (rst_n) assume (demand == past_demand);
+    if (rst_n) assume (free_demand == past_demand && choice == past_choice);
+  end
+
+  if (SOURCE == SOURCE_TABLE) begin : g_table
+    if (PORTS != 4) $error("eo_engine_formal: the demand table is for four ports");
+    always_comb begin
+      demand = '0;
+      for (int entry = 0; entry < TABLE_SIZE; entry++) begin
+        if (choice == 3'(entry)) demand = TABLE[entry];
+      end
+      assume (choice < 3'(TABLE_SIZE));
+    end
+  end else begin : g_free
+    assign demand = free_demand;
   end
 
   always_comb begin
     logic [PORTS-1:0][SUM_W-1:0] row_sum;
     logic [PORTS-1:0][SUM_W-1:0] column_sum;
+    logic                        over;
 
     row_sum    = '0;
     column_sum = '0;
@@ -76,15 +120,12 @@ module eo_engine_formal #(
         column_sum[column] = column_sum[column] + SUM_W'(demand[row*PORTS+column]);
       end
     end
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      assume (demand[entry] <= DEMAND_W'(ENTRY_MAX));
+    over = 1'b0;
+    for (int line = 0; line < PORTS; line++) begin
+      if (row_sum[line] > SUM_W'(CAPACITY) || column_sum[line] > SUM_W'(CAPACITY)) over = 1'b1;
     end
-    if (WITHIN) begin
-      for (int line = 0; line < PORTS; line++) begin
-        assume (row_sum[line] <= SUM_W'(CAPACITY));
-        assume (column_sum[line] <= SUM_W'(CAPACITY));
-      end
-    end
+    if (SOURCE == SOURCE_WITHIN) assume (!over);
+    if (SOURCE == SOURCE_OVER) assume (over);
   end
 
   // ==========================================================================
