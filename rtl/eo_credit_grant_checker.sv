@@ -23,8 +23,11 @@ module eo_credit_grant_checker #(
 
     // Calendar row
     input logic                                          row_valid,
+    // Only the bits of a ring index are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [ eo_pkg::FRAME_W-1:0]                   row_frame,
     input logic [  eo_pkg::SLOT_W-1:0]                   row_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                          row_control,
     input logic [           PORTS-1:0]                   row_reserved,
     input logic [           PORTS-1:0][eo_pkg::PORT_W-1:0] row_select,
@@ -78,9 +81,17 @@ module eo_credit_grant_checker #(
   row_record_t               row_record;
   row_record_t [GRANT_DELAY-1:0] history_q;
 
+  logic [RING_W-1:0] row_ring_index;
+
+  // Ring entry p mod 64, p being the position of the row's slot
+  if (SLOT_BITS >= RING_W) begin : g_ring_slot
+    assign row_ring_index = row_slot[RING_W-1:0];
+  end else begin : g_ring_position
+    assign row_ring_index = {row_frame[RING_W-SLOT_BITS-1:0], row_slot[SLOT_BITS-1:0]};
+  end
+
   always_comb begin
     logic [PORTS-1:0] input_reserved;
-    logic [FRAME_W+SLOT_BITS-1:0] position;
 
     input_reserved = '0;
     for (int output_port = 0; output_port < PORTS; output_port++) begin
@@ -91,13 +102,12 @@ module eo_credit_grant_checker #(
       end
     end
 
-    position = {row_frame, row_slot[SLOT_BITS-1:0]};
     row_record.valid = row_valid;
     row_record.input_free = (row_control || !be_enable) ? '0 :
         ~input_reserved & rx_active & tx_active;
     row_record.output_free = (row_control || !be_enable) ? '0 :
         ~row_reserved & rx_active & tx_active;
-    row_record.ring_index = position[RING_W-1:0];
+    row_record.ring_index = row_ring_index;
   end
 
   always_ff @(posedge clk) begin
@@ -207,7 +217,6 @@ module eo_credit_grant_checker #(
   logic [RING_ENTRIES-1:0][PORTS-1:0]            ring_valid_q;
   logic [RING_ENTRIES-1:0][PORTS-1:0][ROW_W-1:0] ring_input_q;
   logic                                          read_q;
-  logic [RING_W-1:0]                             read_index_q;
   logic                                          ring_match;
 
   always_ff @(posedge clk) begin
@@ -222,7 +231,6 @@ module eo_credit_grant_checker #(
         ring_input_q[decided.ring_index] <= granted_input;
       end
     end
-    read_index_q <= ring_index;
   end
 
   // Reads the entry before any write of this cycle lands
@@ -242,14 +250,6 @@ module eo_credit_grant_checker #(
       end
     end
   end
-
-  logic check_strobe;
-  logic check_grant;
-  logic check_ring;
-
-  assign check_strobe = rst_n && strobe && grant != '0;
-  assign check_grant  = rst_n && strobe;
-  assign check_ring   = rst_n && read_q;
 
 `ifndef FORMAL
 
@@ -280,6 +280,14 @@ module eo_credit_grant_checker #(
   // ==========================================================================
   // Formal properties
   // ==========================================================================
+
+  logic check_strobe;
+  logic check_grant;
+  logic check_ring;
+
+  assign check_strobe = rst_n && strobe && grant != '0;
+  assign check_grant  = rst_n && strobe;
+  assign check_ring   = rst_n && read_q;
 
   always @(posedge clk) begin
     if (check_strobe) begin

@@ -58,7 +58,7 @@ module eo_decomposition_checker #(
   localparam int CYCLE_BOUND  = PASS_CYCLES + PORTS * PORTS * AUGMENT_CYCLES +
       PERM_BOUND * PERM_CYCLES + CAPACITY + 4;
   localparam int SUM_W        = DEMAND_W + ROW_W + 1;
-  localparam int CYCLE_W      = $clog2(CYCLE_BOUND + 2) + 1;
+  localparam int ELAPSED_W      = $clog2(CYCLE_BOUND + 2) + 1;
   localparam int TOTAL_W      = $clog2(PERM_BOUND + 2) + 1;
   localparam int ROW_INDEX_W  = $clog2(SLOTS);
 
@@ -161,7 +161,7 @@ module eo_decomposition_checker #(
   value_t [PORTS-1:0][PORTS-1:0] unreserved_q;
   sum_t                          given_q;
   logic   [TOTAL_W-1:0]          perm_total_q;
-  logic   [CYCLE_W-1:0]          cycles_q;
+  logic   [ELAPSED_W-1:0]          cycles_q;
   logic   [SLOTS-1:0]            written_q;
   logic                          perm_take;
   logic                          write_take;
@@ -250,8 +250,15 @@ module eo_decomposition_checker #(
   logic row_fresh;
 
   always_comb begin
-    residual_clear = residual_q == '0 && unreserved_q == '0;
-    rows_complete  = 1'b1;
+    residual_clear = 1'b1;
+    for (int row = 0; row < PORTS; row++) begin
+      for (int column = 0; column < PORTS; column++) begin
+        if (residual_q[row][column] != '0 || unreserved_q[row][column] != '0) begin
+          residual_clear = 1'b0;
+        end
+      end
+    end
+    rows_complete = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (!is_control_slot(SLOT_W'(slot), CONTROL) && !written_q[slot]) rows_complete = 1'b0;
     end
@@ -259,16 +266,6 @@ module eo_decomposition_checker #(
 
   assign row_is_data = row_in_frame && !is_control_slot(write_row, CONTROL);
   assign row_fresh   = !written_q[ROW_INDEX_W'(write_row)];
-
-  logic check_perm;
-  logic check_write;
-  logic check_done;
-  logic check_error;
-
-  assign check_perm  = rst_n && checking_q && perm_valid;
-  assign check_write = rst_n && checking_q && write_take;
-  assign check_done  = rst_n && checking_q && done_event;
-  assign check_error = rst_n && checking_q && demand_error_event;
 
 `ifndef FORMAL
 
@@ -301,7 +298,7 @@ module eo_decomposition_checker #(
 
   a_cycle_bound :
   assert property (@(posedge clk) disable iff (!rst_n) checking_q |->
-      cycles_q <= CYCLE_W'(CYCLE_BOUND));
+      cycles_q <= ELAPSED_W'(CYCLE_BOUND));
 
   a_write_data_row :
   assert property (@(posedge clk) disable iff (!rst_n) checking_q && write_take |->
@@ -324,6 +321,16 @@ module eo_decomposition_checker #(
   // Formal properties
   // ==========================================================================
 
+  logic check_perm;
+  logic check_write;
+  logic check_done;
+  logic check_error;
+
+  assign check_perm  = rst_n && checking_q && perm_valid;
+  assign check_write = rst_n && checking_q && write_take;
+  assign check_done  = rst_n && checking_q && done_event;
+  assign check_error = rst_n && checking_q && demand_error_event;
+
   always @(posedge clk) begin
     if (check_perm) begin
       a_perm_permutation : assert (stream_permutation);
@@ -334,7 +341,7 @@ module eo_decomposition_checker #(
       a_perm_none_over : assert (!over_q);
     end
     if (rst_n && checking_q) begin
-      a_cycle_bound : assert (cycles_q <= CYCLE_W'(CYCLE_BOUND));
+      a_cycle_bound : assert (cycles_q <= ELAPSED_W'(CYCLE_BOUND));
       a_no_internal_error : assert (!internal_error_event);
     end
     if (check_write) begin

@@ -45,5 +45,7 @@ rtl/eo_tx_port_checker.sv
 rtl/eo_schedule_engine_checker.sv
 rtl/eo_slot_spreader_checker.sv
 rtl/eo_schedule_unit_checker.sv
+rtl/eo_decomposition_checker.sv
 rtl/eo_csr_checker.sv
 rtl/eo_credit_scheduler_checker.sv
+rtl/eo_credit_grant_checker.sv

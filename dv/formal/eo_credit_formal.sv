@@ -7,7 +7,8 @@
 module eo_credit_formal #(
     parameter int PORTS   = 4,
     parameter int SLOTS   = 16,
-    parameter int CONTROL = 8
+    parameter int CONTROL = 8,
+    parameter int SETTLE  = 0
 ) (
     input logic clk,
 
@@ -78,14 +79,22 @@ module eo_credit_formal #(
   // ==========================================================================
   // GRANT_LEAD is held for the whole run. CREDIT_INIT is written only while
   // best effort is disabled and the ring is empty, as the registers enforce.
+  // SETTLE keeps that many cycles between a write and any cycle with best
+  // effort enabled, in both directions.
 
   logic                          ring_empty;
   logic [PORTS-1:0][COUNT_W-1:0] credit_pool;
   logic [PORTS-1:0][COUNT_W-1:0] credit_init_q;
   logic [LEAD_W-1:0]             past_lead;
+  logic [4:0]                    since_write_q;
+  logic [4:0]                    since_enable_q;
 
   always_ff @(posedge clk) begin
     past_lead <= grant_lead;
+    if (!rst_n || init_write != '0) since_write_q <= '0;
+    else if (since_write_q != '1) since_write_q <= since_write_q + 1'b1;
+    if (!rst_n || be_enable) since_enable_q <= '0;
+    else if (since_enable_q != '1) since_enable_q <= since_enable_q + 1'b1;
     if (!rst_n) begin
       credit_init_q <= '0;
     end else begin
@@ -101,6 +110,8 @@ module eo_credit_formal #(
     if (init_write != '0) assume (rst_n && !be_enable && ring_empty);
     assume ((init_write & (init_write - 1'b1)) == '0);
     if (init_write != '0) assume (be_reset == '0);
+    if (be_enable) assume (since_write_q >= 5'(SETTLE));
+    if (init_write != '0) assume (since_enable_q >= 5'(SETTLE));
   end
 
   assign port_ctrl.rx_active  = rx_active;

@@ -4,9 +4,13 @@
 
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(BUILD)/formal
-FORMAL_PROOFS := calendar switch receive:cells receive:payload
+FORMAL_PROOFS := calendar switch receive:cells receive:payload engine:table engine:small \
+                 engine:over credit:grants credit:settled
 
-.PHONY: formal
+EQUIV_SCRIPT  := $(FORMAL_DIR)/eo_mutant_equiv.py
+EQUIV_MUTANTS := M03 M04 M08 M11 M17
+
+.PHONY: formal mutant-equiv
 
 # ============================================================================
 # Proof runs
@@ -29,5 +33,23 @@ formal:
 	    pid=$${entry%%:*}; name=$${entry#*:}; \
 	    if wait $$pid; then echo "formal $$name: PASS"; \
 	    else echo "formal $$name: FAIL (see $(FORMAL_BUILD)/$$name.log)"; status=1; fi; \
+	done; \
+	exit $$status
+
+# ============================================================================
+# Mutant equivalence
+# ============================================================================
+# Each proof leaves its verdict in build/equiv/ID/status, which the mutant
+# runner reads. A proof that cannot run still leaves a FAIL verdict.
+
+$(BUILD)/equiv/%/status: $(EQUIV_SCRIPT) dv/mutants/mutants.tsv $(wildcard rtl/*.sv) rtl/eo_top.f
+	@mkdir -p $(@D)
+	@TMPDIR=/tmp $(PYTHON) $(EQUIV_SCRIPT) --id $* --out $(@D) > $(@D)/script.log 2>&1 || \
+	    test -s $@ || echo "FAIL $*: the proof did not run (see $(@D)/script.log)" > $@
+
+mutant-equiv: $(EQUIV_MUTANTS:%=$(BUILD)/equiv/%/status)
+	@status=0; for id in $(EQUIV_MUTANTS); do \
+	    head -n 1 $(BUILD)/equiv/$$id/status; \
+	    head -n 1 $(BUILD)/equiv/$$id/status | grep -q '^PASS ' || status=1; \
 	done; \
 	exit $$status

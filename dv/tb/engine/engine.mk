@@ -20,7 +20,7 @@ ENGINE_INTERFACES := $(addprefix rtl/,eo_timer_if.sv eo_engine_host_if.sv eo_cal
                      eo_cal_host_if.sv eo_cal_xbar_if.sv eo_cal_sched_if.sv eo_perm_if.sv)
 ENGINE_CHECKERS   := $(wildcard $(addprefix rtl/,eo_schedule_unit_checker.sv \
                      eo_schedule_engine_checker.sv eo_slot_spreader_checker.sv \
-                     eo_calendar_store_checker.sv))
+                     eo_calendar_store_checker.sv eo_decomposition_checker.sv))
 ENGINE_SOURCES    := rtl/eo_pkg.sv rtl/eo_spread_pkg.sv $(ENGINE_INTERFACES) $(ENGINE_CHECKERS) \
                      $(ENGINE_DIR)/eo_engine_tb_pkg.sv $(ENGINE_DIR)/eo_engine_tb.sv
 ENGINE_WAIVERS    := rtl/eo_lint.vlt $(ENGINE_DIR)/eo_engine_tb.vlt
