@@ -5,24 +5,50 @@ Euphonia-OTN Formal Verification
 1 Design
 ========
 
-Two properties of the element are proved with SymbiYosys at the proof size of
-the Euphonia-OTN Interface Specification, section 1.1:
+The properties below are proved with SymbiYosys at the proof size of the
+Euphonia-OTN Interface Specification, section 1.1:
 
 * a reserved cell leaves exactly six slots after the start of its own slot on
   every output that the active calendar row reserves for its input, and on no
   other output and in no other slot,
 * the calendar never changes inside a frame, and a switchover takes effect
-  only at the frame boundary defined in section 6.3 of that specification.
+  only at the frame boundary defined in section 6.3 of that specification,
+* every permutation of the schedule engine is a permutation within the
+  support of D', and a run ends within the permutation and cycle bounds of
+  section 5,
+* the credit scheduler grants only free pairs whose output holds credit, at
+  most one grant per input and per output in a slot, and no pool exceeds its
+  CREDIT_INIT.
+
+The same flow shows that five mutants that no test kills cannot be seen at
+the pins (section 8).
 
 The whole element is too deep to prove at once, because a calendar must be
 loaded, committed and swapped before the first reserved cell exists. The
 proofs are therefore split at the unit interfaces, and every interface
 contract that one proof assumes is asserted by the proof on the other side.
 Each proof wraps the units in a formal-only module under ``FORMAL`` in
-``dv/formal``, with immediate assertions, because Yosys takes no sequence
-operators. The same properties are written as concurrent SVA in
-``rtl/eo_top_checker.sv``, which is bound to ``eo_top`` and runs in every
-Verilator simulation of the top level.
+``dv/formal``. The assertions are immediate, because Yosys takes no sequence
+operators. They sit in the wrapper for the calendar, switch and receive
+proofs, and under ``FORMAL`` in the bound checker for the engine and credit
+proofs. The same properties are written as concurrent SVA in bound checkers
+that run in every Verilator simulation that contains the unit, as listed in
+the following table.
+
+=================================== ======================= ===========================
+Checker                             Bound to                Simulations
+=================================== ======================= ===========================
+``rtl/eo_top_checker.sv``           ``eo_top``              Top-level cases
+``rtl/eo_decomposition_checker.sv`` ``eo_schedule_unit``    Engine and top-level cases
+``rtl/eo_credit_grant_checker.sv``  ``eo_credit_scheduler`` Top-level cases
+=================================== ======================= ===========================
+
+The schedule unit and credit scheduler checkers observe only the units'
+interfaces (``eo_engine_host_if``, ``eo_perm_if``, ``eo_cal_write_if`` and
+the scheduler's ports), so they apply unchanged to a new implementation
+behind those interfaces. The proofs read these checkers with the
+``SYNTHESIS`` macro undefined, so that their ``bind`` statements take
+effect.
 
 2 Cuts
 ======
@@ -41,7 +67,19 @@ switch         eo_frame_timer, eo_crossbar,    Deskewed cells, calendar rows,
                eo_tx_bank                      grant ring entries, grant
                                                fields, transmit enables
 receive        eo_frame_timer, eo_rx_port      Receive beats of one port
+engine         eo_schedule_engine,             Demand (held), shadow write
+               eo_perm_fifo,                   ready, ABORT
+               eo_slot_spreader
+credit         eo_credit_scheduler             Enables, BE_RESET, GRANT_LEAD
+                                               (held), CREDIT_INIT writes,
+                                               headers, calendar rows,
+                                               refunds
 ============== =============================== ===============================
+
+The engine proof writes every DEMAND entry in index order through the demand
+window and then pulses START, so one run follows reset. The credit proof
+drives the frame timer, the calendar row of slot t in cycle 6 of slot
+t - G - 3 and the ring read of entry t in cycle 2 of slot t + 4 itself.
 
 The receive bank is one receive port per fabric port with nothing shared, so
 one port stands for all of them. The receive and switch proofs meet at the
@@ -85,6 +123,26 @@ Receive:
 * request, credit and flag fields are zero,
 * the port is always enabled and the frame counter is never loaded.
 
+Engine:
+
+* the demand is one of three kinds, named by task: free with every row and
+  column sum at most C (small), free with at least one line above C (over),
+  or one of six fixed matrices (table),
+* the shadow accepts a write in every cycle of a slot except cycles 0 and 4,
+  where it may refuse one,
+* ABORT is free after START.
+
+Credit:
+
+* GRANT_LEAD is constant in 2 to 57,
+* CREDIT_INIT is written only while BE_ENABLE is clear and RING_EMPTY is set,
+  one port at a time, never with a BE_RESET,
+* a receive port presents at most one header every two cycles, and RV and CV
+  come only with a header,
+* control rows reserve nothing,
+* in task settled only, a CREDIT_INIT write is at least 16 cycles away from
+  every cycle with BE_ENABLE set (section 7).
+
 The header CRC check of the receive port (``header_good``) is replaced by an
 oracle that is true on exactly the header beats of the line card. SAT solvers
 cannot show in useful time that a free header meets its CRC, so the CRC itself
@@ -123,6 +181,31 @@ receive   Beat 0 of every cell reaches the crossbar in cycle T + 41. The
           came in SYNC, of a stored type and inside the receive window, and
           then with its type, tag and data. Its tag is presented in no other
           slot.
+engine    Every permutation offered on the permutation interface has
+          selects below PORTS that are distinct, and every pair (P[j], j)
+          has D' above zero when it is offered. The weight is above zero and
+          at most D' of every pair, and every reserved count is at most the
+          weight and at most R' of its pair. D' and R' are kept by the
+          checker from the written demand, stuffed by the north-west corner
+          rule, minus every permutation taken. Fewer than N^2 - N + 1
+          permutations precede each one taken. The run stays within the
+          cycle bound of section 5, never reports an internal error, and
+          raises DONE or DEMAND_ERROR when BUSY falls. Every shadow write
+          goes to a data row not yet written in the run. At DONE the weights
+          add up to C, D' and R' are zero and every data row was written. A
+          demand with a line above C offers no permutation, stops within the
+          two passes over the demand and reports the first offending line,
+          rows before columns.
+credit    A grant sent to input i for output j in slot t needs i and j free
+          in row t (not a control slot, not reserved by the row, RX and TX
+          active and BE_ENABLE set in the cycle the row is taken), and is
+          sent 13 cycles after that row. No two inputs are granted one
+          output in a slot. After CREDIT_INIT or BE_RESET sets pool j, and
+          while no credit count or refund for j arrives, the grants to
+          output j never exceed the value it was set to. CREDIT_POOL never
+          exceeds CREDIT_INIT except within 16 cycles of a CREDIT_INIT
+          write. The ring entry the crossbar reads for slot t holds exactly
+          the grants sent for slot t.
 ========= ===================================================================
 
 The calendar proof also carries helper invariants over the bank RAMs, the
@@ -144,7 +227,58 @@ switch         smtbmc yices     24      k-induction, unbounded. The pipeline
 receive cells  abc bmc3         76      Bounded, see below
 receive        abc bmc3         76      Bounded, see below
 payload
+engine table   abc bmc3         290     Whole first run after reset, see
+                                        below
+engine small   abc bmc3         130     Whole first run after reset at two
+                                        ports, see below
+engine over    abc bmc3         80      Whole demand error run
+credit grants  abc bmc3         110     Bounded, 13 slots from reset
+credit settled abc bmc3         110     Bounded, 13 slots from reset
 ============== ================ ======= ========================================
+
+The engine proofs are bounded, but each covers one whole run. The cycle
+bound B counts the steps of the algorithm in the Schedule Engine Algorithm,
+section 4, at the cycles the engine spends on each. A run has two passes
+over the N^2 entries (2 N^2 + 8 cycles in all), at most N^2 augmentations (N
+for the empty matching and one for every pair that leaves the support before
+the last permutation), each of at most N search levels and N - 1 parent
+choices (2 + N + (N - 1)(L + 3) cycles, L = ceil(log2(N) / 2) being the
+latency of the minimum tree), at most N^2 - N + 1 permutations (L + 7 cycles
+each), C shadow rows and 4 cycles to finish. B counts the cycles from START
+while BUSY is high, without the cycles in which a shadow write waits for the
+bank, and is given in the following table.
+
+=========== ===== ====== ========
+Size        N     C      B
+=========== ===== ====== ========
+Production  32    1,008  238,278
+Proof       4     14     450
+Two ports   2     14     90
+=========== ===== ====== ========
+
+Because the bank refuses a write only in cycles 0 and 4 of a slot, a write
+waits at most one cycle, and a run ends at most B + C cycles after START. The
+demand takes 2 N^2 cycles to write, so at two ports a depth of
+2 N^2 + B + C + 2 = 114 holds the whole run and the cycle in which its end
+is reported. At four ports that depth would be 498. The table task passed
+once at depth 520, but took 24 minutes on a loaded machine, so it now asserts that every table run
+ends within 250 cycles of START, which is inside B, so a depth of 290 holds
+the whole run. The demand error task asserts that the engine stops within
+the two passes over the demand (40 cycles). Beyond these depths the first
+run is over, and the proofs say nothing about a second run or a START after
+an abort.
+
+Free demand values at four ports were not decided. With every line sum at
+most C, bmc3 and smtbmc (yices, bitwuzla, boolector) stopped between steps 58
+and 89 for more than ten minutes, which is where the first permutation
+meets the checker's D'. Even without the properties that compare values,
+bmc3 stopped at step 107. The four-port task therefore takes the demand from
+six fixed matrices (the four random proof-size matrices of the engine
+testbench, the zero demand, and one input reserving a whole output beside a
+sparse demand), with free shadow timing and ABORT, and the two-port task
+keeps the demand free. Section 4.6 of the Schedule Engine Algorithm is being
+revised, and the checker keeps only properties that hold for any weights,
+so a new decomposition changes B, not the checker.
 
 The receive proof is bounded because the property is false without a bound
 (section 7). In 76 steps from reset the watched slot ranges from (65535, 12)
@@ -161,16 +295,14 @@ cells and stays there.
 
 ``make formal`` runs every proof in parallel in ``build/formal`` and fails if
 any proof fails, errors or ends undecided. It must be run from the
-repository root and takes about three and a half minutes on 8 cores. The
-results at the time of writing are listed in the following table.
+repository root. The results below were measured by running each task of
+``FORMAL_PROOFS`` with sby as ``make formal`` does, on 8 cores shared with
+other jobs (load average near 40), so the run times are long.
 
 ================ ======== ========= ================================================
 Proof            Result   Run time  Note
 ================ ======== ========= ================================================
-calendar         PASS     4 s       Unbounded, k-induction
-switch           PASS     36 s      Unbounded, k-induction at depth 24
-receive cells    PASS     73 s      Bounded at depth 76
-receive payload  PASS     201 s     Bounded at depth 76
+@RESULTS@
 ================ ======== ========= ================================================
 
 Each proof was also run once against a copy of the
@@ -189,12 +321,21 @@ switch            Crossbar forward decision reads the next     Fails at step 18
 switch            Transmit port sends one beat too many        Fails at step 12
 receive cells     Receive window one cycle short               Fails at step 27
 receive payload   Beat 1 written over beat 0                   Fails at step 27
+engine small      Support bit taken from R instead of D        Fails at step 27
+                                                               (internal error,
+                                                               run not reported)
+mutant M08        Condition of R relaxed to always             Fails in state 1
 ================= ============================================ ====================
+
+The credit proof fails on the RTL itself (section 7), which shows that its
+pool assertion can fire.
 
 The concurrent assertions of ``rtl/eo_top_checker.sv`` held in every top-level
 case at full size and in the basic case at proof size. With the transmit beat
 fault of the table above, the proof-size basic case stops on the checker's
 beat-cycle assertion.
+
+@SIMULATION@
 
 7 Faults Found and Limits
 =========================
@@ -212,7 +353,65 @@ its stamp. The tag check in cycle T + 40 now consumes the tag, and the bound
 checker of the receive port asserts it in every simulation. No bounded proof
 reaches 2^16 frames, so the receive proofs remain bounded.
 
+The credit proof found that a pool can fall below zero and read 65,535 with
+CREDIT_INIT at 0. A CREDIT_INIT write is accepted while BE_ENABLE is clear
+and the ring is empty, but a grant decided on the old pool can still be
+pending: either BE_ENABLE is set within two cycles after the write, so the
+write is used only from the next slot, or the write comes in the cycle after
+BE_ENABLE is cleared, before the grant reaches the ring. Section 9.4 then
+subtracts that grant from the new pool. Task grants fails on this until the
+specification closes the window. Task settled keeps every CREDIT_INIT write
+16 cycles away from any cycle with BE_ENABLE set and checks the rest.
+
 The proofs do not cover a reset during traffic, port reset and port disable,
 CRC errors, gaps inside a cell, the grant fields in transmit headers, the
 credit count, or the header CRC on transmit. These are covered by the
-simulation tests only.
+simulation tests only. The credit proof does not check the request and grant
+counters, the grant-count refresh, RING_EMPTY or the alarms, and it reaches
+13 slots from reset. The engine proofs cover the first run after reset only.
+
+8 Mutant Equivalence
+====================
+
+Five mutants of ``dv/mutants/mutants.tsv`` change the reset value of a
+register that is overwritten before it reaches a pin, and no test kills
+them. eqy cannot prove such a mutant. It matches the registers of the two
+designs by name and proves each partition from free register values, and a
+reset-value change is a difference of the register's own next-state
+function, which holds only in the cycle after reset. Whether it is seen then
+depends on other registers, which eqy treats as free. A first eqy run on the
+whole element at proof size also spent more than 15 minutes in partitioning
+without a verdict.
+
+``dv/formal/eo_mutant_equiv.py`` therefore builds a miter of two copies of
+``eo_top`` at proof size, the original and a copy under ``build/equiv`` with
+the mutant applied and every module renamed, with shared inputs. Both copies
+start from the same arbitrary state, which is given to smtbmc as a constraint
+file over every register and RAM. Two methods are used.
+
+* Induction. A relation R lets the mutated register differ between the
+  copies only while a stated condition holds, and requires every other
+  register and RAM to be equal. The run assumes R in state 0, asserts equal
+  pins in state 0 and R in state 1. Registers whose next value does not
+  depend on the mutated register within one cycle have the same logic and
+  equal inputs in both copies, so only the others are checked in state 1.
+  Every pin is a register output, so the pins agree in every cycle after
+  power-up. The proof is unbounded.
+* Reset. Reset is asserted in state 0 only, the pins are compared in every
+  state up to the depth, and every register that the mutated one reaches is
+  equal again in the last state. The copies are then identical until the
+  next reset. Resets less than the depth apart are not covered.
+
+The results are listed in the following table. ``make mutant-equiv`` reruns
+every proof and fails unless all of them pass.
+
+===== ============================ ========= ===================================================
+ID    Register                     Method    Condition under which it may differ
+===== ============================ ========= ===================================================
+M03   rx port ``tag_position_q``   Induction Entry whose ``tag_valid_q`` bit is clear
+M04   rx port ``cell_present``     Induction Frame timer in cycle 0 and ``cell_first`` clear,
+                                             so the tag check overwrites it unread
+M08   calendar ``host_passed_q``   Induction Register access state idle
+M11   crossbar ``first_select_q``  Reset     Depth 24
+M17   counters ``sum_q``           Induction Register block not waiting for a counter read
+===== ============================ ========= ===================================================

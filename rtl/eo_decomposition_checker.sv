@@ -168,16 +168,20 @@ module eo_decomposition_checker #(
   logic                          write_wait;
   logic                          run_end;
   logic                          row_in_frame;
+  logic                          busy_q;
+  logic                          busy_fell;
 
   assign run_start  = start && !busy;
   assign perm_take  = perm_valid && perm_ready;
   assign write_take = write_valid && write_ready;
   assign write_wait = write_valid && !write_ready;
   assign row_in_frame = (SLOT_W + 1)'(write_row) < (SLOT_W + 1)'(SLOTS);
+  assign busy_fell    = busy_q && !busy;
   assign run_end    = done_event || demand_error_event || internal_error_event ||
       (abort && busy);
 
   always_ff @(posedge clk) begin
+    busy_q <= rst_n && busy;
     if (!rst_n) begin
       checking_q <= 1'b0;
     end else if (run_start) begin
@@ -315,6 +319,10 @@ module eo_decomposition_checker #(
   a_no_internal_error :
   assert property (@(posedge clk) disable iff (!rst_n) checking_q |-> !internal_error_event);
 
+  a_run_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && busy_fell |->
+      done_event || demand_error_event);
+
 `else
 
   // ==========================================================================
@@ -343,6 +351,7 @@ module eo_decomposition_checker #(
     if (rst_n && checking_q) begin
       a_cycle_bound : assert (cycles_q <= ELAPSED_W'(CYCLE_BOUND));
       a_no_internal_error : assert (!internal_error_event);
+      a_run_reported : assert (!busy_fell || done_event || demand_error_event);
     end
     if (check_write) begin
       a_write_data_row : assert (row_is_data && row_fresh);

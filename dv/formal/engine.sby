@@ -9,9 +9,9 @@ over
 
 [options]
 mode bmc
-table: depth 520
+table: depth 290
 small: depth 130
-over: depth 70
+over: depth 80
 
 [engines]
 abc bmc3

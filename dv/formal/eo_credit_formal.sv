@@ -8,7 +8,8 @@ module eo_credit_formal #(
     parameter int PORTS   = 4,
     parameter int SLOTS   = 16,
     parameter int CONTROL = 8,
-    parameter int SETTLE  = 0
+    parameter int SETTLE  = 0,
+    parameter int COUNT_MAX = 1 << 16
 ) (
     input logic clk,
 
@@ -110,6 +111,7 @@ module eo_credit_formal #(
     if (init_write != '0) assume (rst_n && !be_enable && ring_empty);
     assume ((init_write & (init_write - 1'b1)) == '0);
     if (init_write != '0) assume (be_reset == '0);
+    assume (17'(init_value) < 17'(COUNT_MAX));
     if (be_enable) assume (since_write_q >= 5'(SETTLE));
     if (init_write != '0) assume (since_enable_q >= 5'(SETTLE));
   end
@@ -123,7 +125,8 @@ module eo_credit_formal #(
   // ==========================================================================
   // Receive headers
   // ==========================================================================
-  // A port presents at most one header every two cycles.
+  // A port presents at most one header every two cycles. COUNT_MAX bounds
+  // the counts and pool sizes to help the solver.
 
   logic [PORTS-1:0] past_header;
 
@@ -131,6 +134,10 @@ module eo_credit_formal #(
 
   always_comb begin
     assume ((header_valid & past_header) == '0);
+    for (int port = 0; port < PORTS; port++) begin
+      assume (17'(request_count[port]) < 17'(COUNT_MAX));
+      assume (17'(credit_count[port]) < 17'(COUNT_MAX));
+    end
     assume ((request_valid & ~header_valid) == '0);
     assume ((credit_valid & ~header_valid) == '0);
   end
@@ -193,17 +200,6 @@ module eo_credit_formal #(
       .credit_init_value(init_value),
       .credit_init      (credit_init_q)
   );
-
-  // ==========================================================================
-  // Reachability
-  // ==========================================================================
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      cover (grants.strobe && grants.grant != '0);
-      cover (ring.grant_valid != '0);
-    end
-  end
 
 endmodule
 

@@ -179,14 +179,28 @@ module eo_engine_formal #(
   end
 
   // ==========================================================================
-  // Reachability
+  // Run length
   // ==========================================================================
+  // A line above C stops the engine within the two passes over the demand.
+  // Every table run ends well inside the cycle bound, so its end bounds the
+  // depth that holds the whole run.
+
+  localparam int PASS_CYCLES = 2 * ENTRIES + 8;
+  localparam int TABLE_RUN_CYCLES = 250;
+
+  logic [8:0] run_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || host.start) run_cycles_q <= '0;
+    else if (host.busy && run_cycles_q != '1) run_cycles_q <= run_cycles_q + 1'b1;
+  end
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      cover (host.done_event);
-      cover (host.demand_error_event);
-      cover (host.done_event && host.perm_count >= 32'(PORTS + 2));
+    if (rst_n && SOURCE == SOURCE_OVER) begin
+      a_over_stops : assert (run_cycles_q <= 9'(PASS_CYCLES));
+    end
+    if (rst_n && SOURCE == SOURCE_TABLE) begin
+      a_table_stops : assert (run_cycles_q <= 9'(TABLE_RUN_CYCLES));
     end
   end
 

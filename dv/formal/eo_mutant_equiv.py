@@ -19,6 +19,10 @@ reset      Reset is asserted in state 0 only. The run checks equal outputs
            DEPTH, after which the copies cannot differ until the next reset.
            Resets closer together than DEPTH cycles are not covered.
 
+Both copies take the header CRC verdict of each receive port from one shared
+free input instead of the CRC tree. This covers every verdict sequence, the
+real one included, and keeps the solver off two copies of the CRC.
+
 The verdict is written to OUT/status as PASS or FAIL with a reason.
 """
 
@@ -47,7 +51,8 @@ EQUIVALENCE = {
         for port in range(PORTS)}),
     "M04": ("induction", 2, {
         f"{RX.format(port=port)}cell_present": [
-            ("@", "(= [u_gold.u_timer.cycle_q] #b000)")]
+            ("@", f"(and (= [u_gold.u_timer.cycle_q] #b000) "
+                  f"(not [u_gold.{RX.format(port=port)}cell_first]))")]
         for port in range(PORTS)}),
     "M08": ("induction", 2, {
         "u_calendar.host_passed_q": [("@", "(= [u_gold.u_calendar.host_state_q] #b00)")]}),
@@ -73,6 +78,7 @@ module eo_equiv_top #(
     input logic [31:0]                          pwdata,
     input logic [ 3:0]                          pstrb,
     input logic [ 2:0]                          pprot,
+    input logic [PORTS-1:0]                     header_oracle,
 
     // Both copies' pins, compared by the constraint file
     output logic [PORTS-1:0]                     gold_tx_valid,
@@ -299,6 +305,9 @@ def main():
         f"read_slang {sources} --top eo_equiv_top\n"
         "prep -top eo_equiv_top\n"
         "flatten\n"
+        + "".join(f"connect -set u_{copy}.u_rx.g_port[{port}].u_port.header_good "
+                  f"header_oracle[{port}]\n"
+                  for copy in ("gold", "gate") for port in range(PORTS)) +
         "memory_nordff\n"
         "memory_map\n"
         "opt_clean\n"

@@ -70,6 +70,7 @@ prerequisites. It runs the targets below and closes with `N passed, N failed`.
 | `make test` | Model self-tests, the schedule unit testbench and the top-level cases |
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
 | `make formal` | SymbiYosys proofs at proof size |
+| `make mutant-equiv` | Equivalence proofs of the mutants that no test kills |
 | `make spacing` | Target 3 on the reference model (outside `make ci`) |
 | `make engine-spacing` | Target 3 on the RTL engine, 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports) |
@@ -90,8 +91,8 @@ named in each row. Targets are the element's requirements.
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
-| Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, 5 survive | `make mutants` |
-| Proofs at proof size | every property proved | 4 of 4 pass (2 unbounded, 2 bounded at depth 76) | `make formal` |
+| Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, @EQUIV@ | `make mutants`, `make mutant-equiv` |
+| Proofs at proof size | every property proved | @PROOFS@ | `make formal` |
 
 ## Known issues
 
@@ -118,17 +119,21 @@ Each entry below is a missing feature, a missed target or a test that fails.
 - `make pnr` is not written. The eight-port element is over 40,000 cells after
   synthesis, so the layout will run unit by unit. The synthesis timing above
   has no wire load and no clock tree.
-- Five mutants survive every test: M03, M04, M08, M11 and M17 of
-  `dv/mutants/mutants.tsv`. Each changes the reset value of a register that
-  is overwritten before it can reach a pin (deskew tag positions, the
-  present flag, an arbitration flag, a multiplexer select and a counter read
-  stage). None is yet proved equivalent with eqy, and none is waived.
-  `make mutants` reports them without failing.
-- The schedule engine is verified by simulation only. Its SymbiYosys
-  properties (each matching a permutation within the support, the
-  permutation bound) are written as assertions but not yet proved.
+@MUTANTS@
+- The schedule engine proofs are bounded to the first run after reset. At
+  four ports the demand comes from six fixed matrices, because no solver
+  decided a free demand beyond the first permutation. A free demand is
+  proved at two ports only.
+- The credit proof `credit:grants` fails: a CREDIT_INIT write one or two
+  cycles before BE_ENABLE is set, or in the cycle after it is cleared, lets
+  a grant decided on the old pool be subtracted from the new one, and the
+  pool reads 65,535 with CREDIT_INIT at 0. The specification accepts both
+  writes. `credit:settled` keeps the writes 16 cycles away from BE_ENABLE
+  and passes. Both credit proofs are bounded at depth 40 (five rows), so
+  the ring-entry property is checked in simulation only.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
-  proved as one design, only its calendar, receive and switch parts.
+  proved as one design, only its calendar, receive, switch, schedule unit
+  and credit scheduler parts.
 - `make coverage` is not written, and `make formal` is not part of `make ci`.
 - `make ci` took 23 minutes on 8 cores against an aim of 10. The
   top-level testbench build, the three cases that run the schedule engine
