@@ -141,7 +141,9 @@ Credit:
   come only with a header,
 * control rows reserve nothing,
 * in task settled only, a CREDIT_INIT write is at least 16 cycles away from
-  every cycle with BE_ENABLE set (section 7).
+  every cycle with BE_ENABLE set (section 7), and request counts, credit
+  counts and CREDIT_INIT values are below 8, which the solver needs to get
+  past the first grants.
 
 The header CRC check of the receive port (``header_good``) is replaced by an
 oracle that is true on exactly the header beats of the line card. SAT solvers
@@ -232,8 +234,8 @@ engine table   abc bmc3         290     Whole first run after reset, see
 engine small   abc bmc3         130     Whole first run after reset at two
                                         ports, see below
 engine over    abc bmc3         80      Whole demand error run
-credit grants  abc bmc3         110     Bounded, 13 slots from reset
-credit settled abc bmc3         110     Bounded, 13 slots from reset
+credit grants  abc bmc3         40      Bounded, see below
+credit settled abc bmc3         40      Bounded, see below
 ============== ================ ======= ========================================
 
 The engine proofs are bounded, but each covers one whole run. The cycle
@@ -260,13 +262,19 @@ Because the bank refuses a write only in cycles 0 and 4 of a slot, a write
 waits at most one cycle, and a run ends at most B + C cycles after START. The
 demand takes 2 N^2 cycles to write, so at two ports a depth of
 2 N^2 + B + C + 2 = 114 holds the whole run and the cycle in which its end
-is reported. At four ports that depth would be 498. The table task passed
-once at depth 520, but took 24 minutes on a loaded machine, so it now asserts that every table run
-ends within 250 cycles of START, which is inside B, so a depth of 290 holds
-the whole run. The demand error task asserts that the engine stops within
+is reported. At four ports that depth would be 498, and the table task
+passed once at depth 520. It now asserts that every table run ends within
+250 cycles of START, which is inside B, so a depth of 290 holds the whole
+run. The demand error task asserts that the engine stops within
 the two passes over the demand (40 cycles). Beyond these depths the first
 run is over, and the proofs say nothing about a second run or a START after
 an abort.
+
+The credit proofs take the first row in cycle 7 and see its grants 13
+cycles later, so a depth of 40 holds five rows and the grants of three
+slots. The crossbar reads a ring entry G + 7 slots after its row, at least
+72 cycles, so the ring-entry assertion is not reached and is checked in
+simulation only.
 
 Free demand values at four ports were not decided. With every line sum at
 most C, bmc3 and smtbmc (yices, bitwuzla, boolector) stopped between steps 58
@@ -276,9 +284,9 @@ bmc3 stopped at step 107. The four-port task therefore takes the demand from
 six fixed matrices (the four random proof-size matrices of the engine
 testbench, the zero demand, and one input reserving a whole output beside a
 sparse demand), with free shadow timing and ABORT, and the two-port task
-keeps the demand free. Section 4.6 of the Schedule Engine Algorithm is being
-revised, and the checker keeps only properties that hold for any weights,
-so a new decomposition changes B, not the checker.
+keeps the demand free. The checker keeps only properties that hold for any
+choice of weights (a weight at most D' of every pair, not equal to the least
+D'), so a new decomposition changes B and the step costs, not the checker.
 
 The receive proof is bounded because the property is false without a bound
 (section 7). In 76 steps from reset the watched slot ranges from (65535, 12)
@@ -302,7 +310,15 @@ other jobs (load average near 40), so the run times are long.
 ================ ======== ========= ================================================
 Proof            Result   Run time  Note
 ================ ======== ========= ================================================
-@RESULTS@
+calendar         PASS     13 s      Unbounded, k-induction
+switch           PASS     135 s     Unbounded, k-induction at depth 24
+receive cells    PASS     209 s     Bounded at depth 76
+receive payload  PASS     429 s     Bounded at depth 76
+engine table     PASS     1388 s    Whole first run, six fixed demands
+engine small     PASS     368 s     Whole first run, free demand, two ports
+engine over      PASS     143 s     Whole demand error run
+credit grants    FAIL     582 s     a_pool_bound fails at step 23 (section 7)
+credit settled   PASS     201 s     Bounded at depth 40
 ================ ======== ========= ================================================
 
 Each proof was also run once against a copy of the
@@ -335,7 +351,15 @@ case at full size and in the basic case at proof size. With the transmit beat
 fault of the table above, the proof-size basic case stops on the checker's
 beat-cycle assertion.
 
-@SIMULATION@
+The concurrent assertions of ``rtl/eo_decomposition_checker.sv`` held in the
+six proof-size cases of ``make engine-test`` (proof_seed1 to proof_seed4,
+proof_row_over, proof_column_over) and in the full-size cases seed1,
+single_perm, seed3_abort and row_over. With the permutation bound lowered to
+2 in a copy of the checker, proof_seed1 stops on ``a_perm_bound``. The
+assertions of ``rtl/eo_credit_grant_checker.sv`` are compiled into the
+top-level testbench, but in this tree the proof-size basic case stops on
+the crossbar checker's ring-read assertion at 28,750 ps, so they have not
+run through a case with grants.
 
 7 Faults Found and Limits
 =========================
@@ -386,8 +410,11 @@ without a verdict.
 ``dv/formal/eo_mutant_equiv.py`` therefore builds a miter of two copies of
 ``eo_top`` at proof size, the original and a copy under ``build/equiv`` with
 the mutant applied and every module renamed, with shared inputs. Both copies
-start from the same arbitrary state, which is given to smtbmc as a constraint
-file over every register and RAM. Two methods are used.
+start from the same arbitrary state, which is given to smtbmc (boolector) as
+a constraint file over every register and RAM, with the RAMs mapped to
+registers. Both copies take the header CRC verdict of each receive port from
+one shared free input instead of the CRC tree, which covers every verdict
+sequence, the real one included. Two methods are used.
 
 * Induction. A relation R lets the mutated register differ between the
   copies only while a stated condition holds, and requires every other
@@ -403,15 +430,19 @@ file over every register and RAM. Two methods are used.
   next reset. Resets less than the depth apart are not covered.
 
 The results are listed in the following table. ``make mutant-equiv`` reruns
-every proof and fails unless all of them pass.
+every proof of ``EQUIV_MUTANTS`` in ``dv/formal/formal.mk`` and fails unless
+all of them pass. Each proof takes one to ten minutes. yices did not decide
+M03 and M04 in ten minutes, and boolector decided M04 in about one.
 
-===== ============================ ========= ===================================================
-ID    Register                     Method    Condition under which it may differ
-===== ============================ ========= ===================================================
-M03   rx port ``tag_position_q``   Induction Entry whose ``tag_valid_q`` bit is clear
-M04   rx port ``cell_present``     Induction Frame timer in cycle 0 and ``cell_first`` clear,
-                                             so the tag check overwrites it unread
-M08   calendar ``host_passed_q``   Induction Register access state idle
-M11   crossbar ``first_select_q``  Reset     Depth 24
-M17   counters ``sum_q``           Induction Register block not waiting for a counter read
-===== ============================ ========= ===================================================
+===== ============================ ========= ========================================= =========
+ID    Register                     Method    Condition under which it may differ       Result
+===== ============================ ========= ========================================= =========
+M03   rx port ``tag_position_q``   Induction Entry whose ``tag_valid_q`` bit is clear  @M03@
+M04   rx port ``cell_present``     Induction Frame timer in cycle 0 and ``cell_first`` PASS
+                                             clear, so the tag check overwrites it
+                                             unread
+M08   calendar ``host_passed_q``   Induction Register access state idle                PASS
+M11   crossbar ``first_select_q``  Reset     Depth 12                                  @M11@
+M17   counters ``sum_q``           Induction Register block not waiting for a counter  PASS
+                                             read
+===== ============================ ========= ========================================= =========

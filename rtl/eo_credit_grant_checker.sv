@@ -22,30 +22,30 @@ module eo_credit_grant_checker #(
     input logic [PORTS-1:0] refund,
 
     // Calendar row
-    input logic                                          row_valid,
+    input logic                                           row_valid,
     // Only the bits of a ring index are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [ eo_pkg::FRAME_W-1:0]                   row_frame,
-    input logic [  eo_pkg::SLOT_W-1:0]                   row_slot,
+    input logic [eo_pkg::FRAME_W-1:0]                     row_frame,
+    input logic [ eo_pkg::SLOT_W-1:0]                     row_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                          row_control,
-    input logic [           PORTS-1:0]                   row_reserved,
-    input logic [           PORTS-1:0][eo_pkg::PORT_W-1:0] row_select,
+    input logic                                           row_control,
+    input logic [          PORTS-1:0]                     row_reserved,
+    input logic [          PORTS-1:0][eo_pkg::PORT_W-1:0] row_select,
 
     // Grants
     input logic                                          strobe,
-    input logic [           PORTS-1:0]                   grant,
-    input logic [           PORTS-1:0][eo_pkg::PORT_W-1:0] grant_port,
+    input logic [         PORTS-1:0]                     grant,
+    input logic [         PORTS-1:0][eo_pkg::PORT_W-1:0] grant_port,
     input logic                                          ring_read,
-    input logic [  eo_pkg::RING_W-1:0]                   ring_index,
-    input logic [           PORTS-1:0]                   ring_valid,
-    input logic [           PORTS-1:0][eo_pkg::PORT_W-1:0] ring_select,
+    input logic [eo_pkg::RING_W-1:0]                     ring_index,
+    input logic [         PORTS-1:0]                     ring_valid,
+    input logic [         PORTS-1:0][eo_pkg::PORT_W-1:0] ring_select,
 
     // Pools
-    input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_pool,
-    input logic [PORTS-1:0]                      credit_init_write,
-    input logic [eo_pkg::COUNT_W-1:0]            credit_init_value,
-    input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_init
+    input logic [          PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_pool,
+    input logic [          PORTS-1:0]                      credit_init_write,
+    input logic [eo_pkg::COUNT_W-1:0]                      credit_init_value,
+    input logic [          PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_init
 );
   import eo_pkg::*;
 
@@ -59,13 +59,13 @@ module eo_credit_grant_checker #(
   // before n + 15 were decided on the old pool but may be charged to the
   // new one, so the pool is not tracked across them.
 
-  localparam int GRANT_DELAY  = 13;
-  localparam int SET_USED     = 2;
-  localparam int SET_SETTLE   = GRANT_DELAY + SET_USED;
-  localparam int INIT_SETTLE  = 16;
+  localparam int GRANT_DELAY = 13;
+  localparam int SET_USED = 2;
+  localparam int SET_SETTLE = GRANT_DELAY + SET_USED;
+  localparam int INIT_SETTLE = 16;
   localparam int RING_ENTRIES = 1 << RING_W;
-  localparam int SLOT_BITS    = $clog2(SLOTS);
-  localparam int WAIT_W       = 5;
+  localparam int SLOT_BITS = $clog2(SLOTS);
+  localparam int WAIT_W = 5;
 
   typedef struct packed {
     logic              valid;
@@ -78,10 +78,10 @@ module eo_credit_grant_checker #(
   // Rows in flight
   // ==========================================================================
 
-  row_record_t               row_record;
+  row_record_t                   row_record;
   row_record_t [GRANT_DELAY-1:0] history_q;
 
-  logic [RING_W-1:0] row_ring_index;
+  logic        [     RING_W-1:0] row_ring_index;
 
   // Ring entry p mod 64, p being the position of the row's slot
   if (SLOT_BITS >= RING_W) begin : g_ring_slot
@@ -126,9 +126,9 @@ module eo_credit_grant_checker #(
   // Grant shape
   // ==========================================================================
 
-  logic                    grants_free;
-  logic                    grants_distinct;
-  logic [PORTS-1:0]        granted_output;
+  logic                        grants_free;
+  logic                        grants_distinct;
+  logic [PORTS-1:0]            granted_output;
   logic [PORTS-1:0][ROW_W-1:0] granted_input;
 
   always_comb begin

@@ -3,29 +3,29 @@
 // ----------------------------------------------------------------------------
 
 module eo_decomposition_checker #(
-    parameter  int PORTS    = eo_pkg::NUM_PORTS,
-    parameter  int SLOTS    = eo_pkg::SLOTS_PER_FRAME,
-    parameter  int CONTROL  = eo_pkg::CONTROL_PERIOD,
-    localparam int ROW_W    = $clog2(PORTS),
-    localparam int INDEX_W  = 2 * eo_pkg::PORT_W
+    parameter  int PORTS   = eo_pkg::NUM_PORTS,
+    parameter  int SLOTS   = eo_pkg::SLOTS_PER_FRAME,
+    parameter  int CONTROL = eo_pkg::CONTROL_PERIOD,
+    localparam int ROW_W   = $clog2(PORTS),
+    localparam int INDEX_W = 2 * eo_pkg::PORT_W
 ) (
     input logic clk,
     input logic rst_n,
 
     // Demand window and control
-    input logic                         host_req,
-    input logic                         host_write,
-    input logic [          INDEX_W-1:0] host_index,
-    input logic [eo_pkg::DEMAND_W-1:0]  host_write_demand,
-    input logic                         host_ack,
-    input logic                         host_error,
-    input logic                         start,
-    input logic                         abort,
-    input logic                         busy,
-    input logic                         done_event,
-    input logic                         demand_error_event,
-    input logic                         internal_error_event,
-    input logic [   eo_pkg::PORT_W:0]   error_index,
+    input logic                        host_req,
+    input logic                        host_write,
+    input logic [         INDEX_W-1:0] host_index,
+    input logic [eo_pkg::DEMAND_W-1:0] host_write_demand,
+    input logic                        host_ack,
+    input logic                        host_error,
+    input logic                        start,
+    input logic                        abort,
+    input logic                        busy,
+    input logic                        done_event,
+    input logic                        demand_error_event,
+    input logic                        internal_error_event,
+    input logic [    eo_pkg::PORT_W:0] error_index,
 
     // Permutation stream
     input logic                                              perm_valid,
@@ -35,9 +35,9 @@ module eo_decomposition_checker #(
     input logic [           PORTS-1:0][eo_pkg::DEMAND_W-1:0] perm_count,
 
     // Shadow writes
-    input logic                        write_valid,
-    input logic                        write_ready,
-    input logic [eo_pkg::SLOT_W-1:0]   write_row
+    input logic                      write_valid,
+    input logic                      write_ready,
+    input logic [eo_pkg::SLOT_W-1:0] write_row
 );
   import eo_pkg::*;
 
@@ -49,18 +49,18 @@ module eo_decomposition_checker #(
   // augmentations of at most N search levels and N - 1 parent choices, at
   // most N^2 - N + 1 permutations and C shadow rows.
 
-  localparam int CAPACITY     = SLOTS - SLOTS / CONTROL;
-  localparam int PERM_BOUND   = PORTS * PORTS - PORTS + 1;
+  localparam int CAPACITY = SLOTS - SLOTS / CONTROL;
+  localparam int PERM_BOUND = PORTS * PORTS - PORTS + 1;
   localparam int TREE_LATENCY = (ROW_W + 1) / 2;
-  localparam int PASS_CYCLES  = 2 * PORTS * PORTS + 8;
+  localparam int PASS_CYCLES = 2 * PORTS * PORTS + 8;
   localparam int AUGMENT_CYCLES = 2 + PORTS + (PORTS - 1) * (TREE_LATENCY + 3);
-  localparam int PERM_CYCLES  = TREE_LATENCY + 7;
+  localparam int PERM_CYCLES = TREE_LATENCY + 7;
   localparam int CYCLE_BOUND  = PASS_CYCLES + PORTS * PORTS * AUGMENT_CYCLES +
       PERM_BOUND * PERM_CYCLES + CAPACITY + 4;
-  localparam int SUM_W        = DEMAND_W + ROW_W + 1;
-  localparam int ELAPSED_W      = $clog2(CYCLE_BOUND + 2) + 1;
-  localparam int TOTAL_W      = $clog2(PERM_BOUND + 2) + 1;
-  localparam int ROW_INDEX_W  = $clog2(SLOTS);
+  localparam int SUM_W = DEMAND_W + ROW_W + 1;
+  localparam int ELAPSED_W = $clog2(CYCLE_BOUND + 2) + 1;
+  localparam int TOTAL_W = $clog2(PERM_BOUND + 2) + 1;
+  localparam int ROW_INDEX_W = $clog2(SLOTS);
 
   typedef logic [DEMAND_W-1:0] value_t;
   typedef logic [SUM_W-1:0] sum_t;
@@ -99,7 +99,7 @@ module eo_decomposition_checker #(
   sum_t   [PORTS-1:0]            row_sum;
   sum_t   [PORTS-1:0]            column_sum;
   logic                          over;
-  logic   [PORT_W:0]             expected_index;
+  logic   [ PORT_W:0]            expected_index;
   value_t [PORTS-1:0][PORTS-1:0] stuffed;
 
   always_comb begin
@@ -141,7 +141,7 @@ module eo_decomposition_checker #(
       for (int column = 0; column < PORTS; column++) begin
         fill = row_left[row] < column_left[column] ? row_left[row] : column_left[column];
         stuffed[row][column] = demand_q[row][column] + DEMAND_W'(fill);
-        row_left[row]       = row_left[row] - fill;
+        row_left[row] = row_left[row] - fill;
         column_left[column] = column_left[column] - fill;
       end
     end
@@ -153,23 +153,23 @@ module eo_decomposition_checker #(
   // residual_q is D' and unreserved_q is R', both updated by every
   // permutation taken from the engine.
 
-  logic                          run_start;
-  logic                          checking_q;
-  logic                          over_q;
-  logic   [PORT_W:0]             expected_index_q;
-  value_t [PORTS-1:0][PORTS-1:0] residual_q;
-  value_t [PORTS-1:0][PORTS-1:0] unreserved_q;
-  sum_t                          given_q;
-  logic   [TOTAL_W-1:0]          perm_total_q;
-  logic   [ELAPSED_W-1:0]          cycles_q;
-  logic   [SLOTS-1:0]            written_q;
-  logic                          perm_take;
-  logic                          write_take;
-  logic                          write_wait;
-  logic                          run_end;
-  logic                          row_in_frame;
-  logic                          busy_q;
-  logic                          busy_fell;
+  logic                              run_start;
+  logic                              checking_q;
+  logic                              over_q;
+  logic   [     PORT_W:0]            expected_index_q;
+  value_t [    PORTS-1:0][PORTS-1:0] residual_q;
+  value_t [    PORTS-1:0][PORTS-1:0] unreserved_q;
+  sum_t                              given_q;
+  logic   [  TOTAL_W-1:0]            perm_total_q;
+  logic   [ELAPSED_W-1:0]            cycles_q;
+  logic   [    SLOTS-1:0]            written_q;
+  logic                              perm_take;
+  logic                              write_take;
+  logic                              write_wait;
+  logic                              run_end;
+  logic                              row_in_frame;
+  logic                              busy_q;
+  logic                              busy_fell;
 
   assign run_start  = start && !busy;
   assign perm_take  = perm_valid && perm_ready;
@@ -286,12 +286,10 @@ module eo_decomposition_checker #(
       stream_in_support);
 
   a_perm_weight :
-  assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |->
-      stream_weight);
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |-> stream_weight);
 
   a_perm_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |->
-      stream_counts);
+  assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |-> stream_counts);
 
   a_perm_bound :
   assert property (@(posedge clk) disable iff (!rst_n) checking_q && perm_valid |->
@@ -357,8 +355,8 @@ module eo_decomposition_checker #(
       a_write_data_row : assert (row_is_data && row_fresh);
     end
     if (check_done) begin
-      a_done_complete : assert (!over_q && given_q == SUM_W'(CAPACITY) && residual_clear &&
-                                rows_complete);
+      a_done_complete :
+      assert (!over_q && given_q == SUM_W'(CAPACITY) && residual_clear && rows_complete);
     end
     if (check_error) begin
       a_error_expected : assert (over_q && error_index == expected_index_q);

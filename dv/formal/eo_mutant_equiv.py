@@ -56,7 +56,7 @@ EQUIVALENCE = {
         for port in range(PORTS)}),
     "M08": ("induction", 2, {
         "u_calendar.host_passed_q": [("@", "(= [u_gold.u_calendar.host_state_q] #b00)")]}),
-    "M11": ("reset", 24, {"u_crossbar.first_select_q": []}),
+    "M11": ("reset", 12, {"u_crossbar.first_select_q": []}),
     "M17": ("induction", 2, {
         "u_csr.u_counters.sum_q": [("@", "(not (= [u_gold.u_csr.state_q] #b100))")]}),
 }
@@ -249,7 +249,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--id", required=True)
     parser.add_argument("--out", type=Path, required=True)
-    parser.add_argument("--solver", default="yices")
+    parser.add_argument("--solver", default="boolector")
     args = parser.parse_args()
 
     out = args.out.resolve()

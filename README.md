@@ -92,7 +92,7 @@ named in each row. Targets are the element's requirements.
 | Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, @EQUIV@ | `make mutants`, `make mutant-equiv` |
-| Proofs at proof size | every property proved | @PROOFS@ | `make formal` |
+| Proofs at proof size | every property proved | 8 of 9 pass (2 unbounded, 6 bounded, the engine ones each over a whole first run), `credit:grants` fails (see known issues) | `make formal` |
 
 ## Known issues
 
