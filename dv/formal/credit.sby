@@ -4,7 +4,7 @@
 
 [tasks]
 grants
-settled
+counts
 
 [options]
 mode bmc
@@ -15,7 +15,7 @@ abc bmc3
 
 [script]
 grants: read_slang --no-synthesis-define -DFORMAL eo_pkg.sv eo_timer_if.sv eo_port_ctrl_if.sv eo_rx_hdr_if.sv eo_cal_sched_if.sv eo_ring_if.sv eo_grant_tx_if.sv eo_event_if.sv eo_ram_1r1w.sv eo_sched_input.sv eo_sched_wavefront.sv eo_sched_ring.sv eo_credit_scheduler.sv eo_credit_grant_checker.sv eo_credit_formal.sv --top eo_credit_formal
-settled: read_slang --no-synthesis-define -DFORMAL -G SETTLE=16 -G COUNT_MAX=8 eo_pkg.sv eo_timer_if.sv eo_port_ctrl_if.sv eo_rx_hdr_if.sv eo_cal_sched_if.sv eo_ring_if.sv eo_grant_tx_if.sv eo_event_if.sv eo_ram_1r1w.sv eo_sched_input.sv eo_sched_wavefront.sv eo_sched_ring.sv eo_credit_scheduler.sv eo_credit_grant_checker.sv eo_credit_formal.sv --top eo_credit_formal
+counts: read_slang --no-synthesis-define -DFORMAL -G COUNT_MAX=8 eo_pkg.sv eo_timer_if.sv eo_port_ctrl_if.sv eo_rx_hdr_if.sv eo_cal_sched_if.sv eo_ring_if.sv eo_grant_tx_if.sv eo_event_if.sv eo_ram_1r1w.sv eo_sched_input.sv eo_sched_wavefront.sv eo_sched_ring.sv eo_credit_scheduler.sv eo_credit_grant_checker.sv eo_credit_formal.sv --top eo_credit_formal
 prep -top eo_credit_formal
 
 [files]

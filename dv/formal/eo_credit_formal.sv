@@ -8,7 +8,6 @@ module eo_credit_formal #(
     parameter int PORTS   = 4,
     parameter int SLOTS   = 16,
     parameter int CONTROL = 8,
-    parameter int SETTLE  = 0,
     parameter int COUNT_MAX = 1 << 16
 ) (
     input logic clk,
@@ -71,31 +70,39 @@ module eo_credit_formal #(
   eo_grant_tx_if #(.PORTS(PORTS)) grants ();
   eo_event_if #(.PORTS(PORTS)) events ();
 
-  assign timer.cycle = cycle_q;
-  assign timer.slot  = SLOT_W'(position_q[SLOT_BITS-1:0]);
-  assign timer.frame = position_q[POSITION_W-1:SLOT_BITS];
+  logic [POSITION_W-1:0] next_position;
+
+  assign next_position = cycle_q == CYCLE_W'(CYCLES_PER_SLOT - 1) ? position_q + 1'b1 :
+      position_q;
+
+  assign timer.cycle      = cycle_q;
+  assign timer.slot       = SLOT_W'(position_q[SLOT_BITS-1:0]);
+  assign timer.frame      = position_q[POSITION_W-1:SLOT_BITS];
+  assign timer.next_cycle = cycle_q + 1'b1;
+  assign timer.next_slot  = SLOT_W'(next_position[SLOT_BITS-1:0]);
+  assign timer.next_frame = next_position[POSITION_W-1:SLOT_BITS];
 
   // ==========================================================================
   // Registers
   // ==========================================================================
-  // GRANT_LEAD is held for the whole run. CREDIT_INIT is written only while
-  // best effort is disabled and the ring is empty, as the registers enforce.
-  // SETTLE keeps that many cycles between a write and any cycle with best
-  // effort enabled, in both directions.
+  // GRANT_LEAD is held for the whole run. The register block takes a
+  // CREDIT_INIT write only with best effort disabled for three cycles and the
+  // ring empty in the cycle before, and a BE_ENABLE set never comes within
+  // two cycles after a CREDIT_INIT write, as APB access spacing gives.
 
   logic                          ring_empty;
   logic [PORTS-1:0][COUNT_W-1:0] credit_pool;
   logic [PORTS-1:0][COUNT_W-1:0] credit_init_q;
   logic [LEAD_W-1:0]             past_lead;
-  logic [4:0]                    since_write_q;
-  logic [4:0]                    since_enable_q;
+  logic [1:0]                    past_enable;
+  logic [1:0]                    past_write;
+  logic                          past_empty;
 
   always_ff @(posedge clk) begin
-    past_lead <= grant_lead;
-    if (!rst_n || init_write != '0) since_write_q <= '0;
-    else if (since_write_q != '1) since_write_q <= since_write_q + 1'b1;
-    if (!rst_n || be_enable) since_enable_q <= '0;
-    else if (since_enable_q != '1) since_enable_q <= since_enable_q + 1'b1;
+    past_lead   <= grant_lead;
+    past_enable <= rst_n ? {past_enable[0], be_enable} : '0;
+    past_write  <= rst_n ? {past_write[0], init_write != '0} : '0;
+    past_empty  <= ring_empty;
     if (!rst_n) begin
       credit_init_q <= '0;
     end else begin
@@ -107,13 +114,14 @@ module eo_credit_formal #(
 
   always_comb begin
     assume (grant_lead >= LEAD_W'(GRANT_LEAD_MIN) && grant_lead <= LEAD_W'(GRANT_LEAD_MAX));
-    if (rst_n) assume (grant_lead == past_lead);
-    if (init_write != '0) assume (rst_n && !be_enable && ring_empty);
-    assume ((init_write & (init_write - 1'b1)) == '0);
-    if (init_write != '0) assume (be_reset == '0);
     assume (17'(init_value) < 17'(COUNT_MAX));
-    if (be_enable) assume (since_write_q >= 5'(SETTLE));
-    if (init_write != '0) assume (since_enable_q >= 5'(SETTLE));
+    if (rst_n) assume (grant_lead == past_lead);
+    if (init_write != '0) begin
+      assume (rst_n && !be_enable && past_enable == '0 && past_empty);
+      assume (be_reset == '0);
+    end
+    assume ((init_write & (init_write - 1'b1)) == '0);
+    if (be_enable && !past_enable[0]) assume (init_write == '0 && past_write == '0);
   end
 
   assign port_ctrl.rx_active  = rx_active;

@@ -63,6 +63,9 @@ EQUIVALENCE = {
 
 OUTPUTS = ["tx_valid", "tx_data", "prdata", "pready", "pslverr", "irq"]
 
+# boolector decides most of them in about a minute, bitwuzla the deskew tags
+SOLVER = {"M03": "bitwuzla"}
+
 MITER = """\
 module eo_equiv_top #(
     parameter int PORTS = 4
@@ -249,7 +252,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--id", required=True)
     parser.add_argument("--out", type=Path, required=True)
-    parser.add_argument("--solver", default="boolector")
+    parser.add_argument("--solver")
     args = parser.parse_args()
 
     out = args.out.resolve()
@@ -263,6 +266,7 @@ def main():
     if row is None or args.id not in EQUIVALENCE:
         raise SystemExit(f"no equivalence set up for {args.id}")
     method, depth, exceptions = EQUIVALENCE[args.id]
+    solver = args.solver or SOLVER.get(args.id, "boolector")
 
     gold_files = [ROOT / name for name in design_files()]
     gate_files, line = make_gate(row, out)
@@ -300,7 +304,7 @@ def main():
     (out / "equiv.sby").write_text(
         "[options]\nmode bmc\n"
         f"depth {depth}\nsmtc equiv.smtc\n\n"
-        f"[engines]\nsmtbmc {args.solver}\n\n"
+        f"[engines]\nsmtbmc {solver}\n\n"
         "[script]\n"
         f"read_slang {sources} --top eo_equiv_top\n"
         "prep -top eo_equiv_top\n"

@@ -90,7 +90,8 @@ module eo_switch_formal #(
 
   eo_crossbar #(
       .PORTS(PORTS),
-      .BEATS(BEATS)
+      .BEATS(BEATS),
+      .SLOTS(SLOTS)
   ) u_crossbar (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -5,7 +5,7 @@
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_PROOFS := calendar switch receive:cells receive:payload engine:table engine:small \
-                 engine:over credit:grants credit:settled
+                 engine:over credit:grants credit:counts
 
 EQUIV_SCRIPT  := $(FORMAL_DIR)/eo_mutant_equiv.py
 EQUIV_MUTANTS := M03 M04 M08 M11 M17

@@ -91,7 +91,7 @@ named in each row. Targets are the element's requirements.
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
-| Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, @EQUIV@ | `make mutants`, `make mutant-equiv` |
+| Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, the other 5 proved equivalent | `make mutants`, `make mutant-equiv` |
 | Proofs at proof size | every property proved | 8 of 9 pass (2 unbounded, 6 bounded, the engine ones each over a whole first run), `credit:grants` fails (see known issues) | `make formal` |
 
 ## Known issues
@@ -119,18 +119,21 @@ Each entry below is a missing feature, a missed target or a test that fails.
 - `make pnr` is not written. The eight-port element is over 40,000 cells after
   synthesis, so the layout will run unit by unit. The synthesis timing above
   has no wire load and no clock tree.
-@MUTANTS@
+- Five mutants (M03, M04, M08, M11 and M17) are proved equivalent rather
+  than killed, by a Yosys and SymbiYosys miter of two copies of the element
+  (`make mutant-equiv`, doc/formal.rst section 8). eqy is not used for them,
+  because it proves partitions from free register values and cannot assume
+  the reset that makes a reset-value change invisible. M11 is proved with a
+  bounded check from reset (depth 12) and does not cover resets closer than
+  12 cycles apart.
 - The schedule engine proofs are bounded to the first run after reset. At
   four ports the demand comes from six fixed matrices, because no solver
   decided a free demand beyond the first permutation. A free demand is
   proved at two ports only.
-- The credit proof `credit:grants` fails: a CREDIT_INIT write one or two
-  cycles before BE_ENABLE is set, or in the cycle after it is cleared, lets
-  a grant decided on the old pool be subtracted from the new one, and the
-  pool reads 65,535 with CREDIT_INIT at 0. The specification accepts both
-  writes. `credit:settled` keeps the writes 16 cycles away from BE_ENABLE
-  and passes. Both credit proofs are bounded at depth 40 (five rows), so
-  the ring-entry property is checked in simulation only.
+- The credit scheduler proofs are bounded at depth 40 (five rows), so the
+  ring-entry property is checked in simulation only, and the concurrent
+  assertions of `rtl/eo_credit_grant_checker.sv` have not yet run through a
+  top-level case with grants.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
   proved as one design, only its calendar, receive, switch, schedule unit
   and credit scheduler parts.
