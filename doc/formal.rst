@@ -307,20 +307,22 @@ cells and stays there.
 any proof fails, errors or ends undecided. It must be run from the
 repository root. The results below were measured by running each task of
 ``FORMAL_PROOFS`` with sby as ``make formal`` does, on 8 cores shared with
-other jobs (load average near 40), so the run times are long.
+other jobs (load average near 40), so the run times are long. The credit
+grants task has a timeout of 1,200 s, because with 16-bit counts bmc3 did
+not get past step 20 in that time, and it is reported as failed.
 
 ================ ======== ========= ================================================
 Proof            Result   Run time  Note
 ================ ======== ========= ================================================
-calendar         PASS     13 s      Unbounded, k-induction
-switch           PASS     135 s     Unbounded, k-induction at depth 24
-receive cells    PASS     209 s     Bounded at depth 76
-receive payload  PASS     429 s     Bounded at depth 76
-engine table     PASS     1388 s    Whole first run, six fixed demands
-engine small     PASS     368 s     Whole first run, free demand, two ports
-engine over      PASS     143 s     Whole demand error run
-credit grants    FAIL     582 s     a_pool_bound fails at step 23 (section 7)
-credit settled   PASS     201 s     Bounded at depth 40
+calendar         PASS     14 s      Unbounded, k-induction
+switch           PASS     105 s     Unbounded, k-induction at depth 24
+receive cells    PASS     204 s     Bounded at depth 76
+receive payload  PASS     509 s     Bounded at depth 76
+engine table     @TABLE@
+engine small     PASS     329 s     Whole first run, free demand, two ports
+engine over      PASS     209 s     Whole demand error run
+credit grants    FAIL     1,200 s   Undecided, bmc3 stays at step 20 (timeout)
+credit counts    PASS     647 s     Bounded at depth 40, counts below 8
 ================ ======== ========= ================================================
 
 Each proof was also run once against a copy of the
@@ -392,7 +394,7 @@ CRC errors, gaps inside a cell, the grant fields in transmit headers, the
 credit count, or the header CRC on transmit. These are covered by the
 simulation tests only. The credit proof does not check the request and grant
 counters, the grant-count refresh, RING_EMPTY or the alarms, and it reaches
-13 slots from reset. The engine proofs cover the first run after reset only.
+five rows from reset. The engine proofs cover the first run after reset only.
 
 8 Mutant Equivalence
 ====================
@@ -439,9 +441,9 @@ bitwuzla decided M03, each in about a minute of solving.
 ID    Register                     Method    Condition under which it may differ       Result
 ===== ============================ ========= ========================================= =========
 M03   rx port ``tag_position_q``   Induction Entry whose ``tag_valid_q`` bit is clear  PASS
-M04   rx port ``cell_present``     Induction Frame timer in cycle 0 and ``cell_first`` PASS
-                                             clear, so the tag check overwrites it
-                                             unread
+M04   rx port ``cell_present``     Induction Port timer copy in cycle 0 and           PASS
+                                             ``cell_first`` clear, so the tag check
+                                             overwrites it unread
 M08   calendar ``host_passed_q``   Induction Register access state idle                PASS
 M11   crossbar ``first_select_q``  Reset     Depth 12                                  PASS
 M17   counters ``sum_q``           Induction Register block not waiting for a counter  PASS

@@ -9,6 +9,7 @@ counts
 [options]
 mode bmc
 depth 40
+grants: timeout 1200
 
 [engines]
 abc bmc3

@@ -51,7 +51,7 @@ EQUIVALENCE = {
         for port in range(PORTS)}),
     "M04": ("induction", 2, {
         f"{RX.format(port=port)}cell_present": [
-            ("@", f"(and (= [u_gold.u_timer.cycle_q] #b000) "
+            ("@", f"(and (= [u_gold.{RX.format(port=port)}timer_cycle] #b000) "
                   f"(not [u_gold.{RX.format(port=port)}cell_first]))")]
         for port in range(PORTS)}),
     "M08": ("induction", 2, {

@@ -92,7 +92,7 @@ named in each row. Targets are the element's requirements.
 | Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, the other 5 proved equivalent | `make mutants`, `make mutant-equiv` |
-| Proofs at proof size | every property proved | 8 of 9 pass (2 unbounded, 6 bounded, the engine ones each over a whole first run), `credit:grants` fails (see known issues) | `make formal` |
+| Proofs at proof size | every property proved | 8 of 9 pass (2 unbounded, 6 bounded, the engine ones each over a whole first run), `credit:grants` undecided (see known issues) | `make formal` |
 
 ## Known issues
 
@@ -130,7 +130,10 @@ Each entry below is a missing feature, a missed target or a test that fails.
   four ports the demand comes from six fixed matrices, because no solver
   decided a free demand beyond the first permutation. A free demand is
   proved at two ports only.
-- The credit scheduler proofs are bounded at depth 40 (five rows), so the
+- The credit scheduler proof with full 16-bit counts (`credit:grants`) is
+  undecided: bmc3 stays at step 20 and the task fails on its 1,200 s
+  timeout, so `make formal` fails. `credit:counts` passes with counts and
+  CREDIT_INIT below 8. Both are bounded at depth 40 (five rows), so the
   ring-entry property is checked in simulation only, and the concurrent
   assertions of `rtl/eo_credit_grant_checker.sv` have not yet run through a
   top-level case with grants.
