@@ -360,10 +360,10 @@ six proof-size cases of ``make engine-test`` (proof_seed1 to proof_seed4,
 proof_row_over, proof_column_over) and in the full-size cases seed1,
 single_perm, seed3_abort and row_over. With the permutation bound lowered to
 2 in a copy of the checker, proof_seed1 stops on ``a_perm_bound``. The
-assertions of ``rtl/eo_credit_grant_checker.sv`` are compiled into the
-top-level testbench, but in this tree the proof-size basic case stops on
-the crossbar checker's ring-read assertion at 28,750 ps, so they have not
-run through a case with grants.
+assertions of ``rtl/eo_credit_grant_checker.sv`` and of the schedule unit
+checker held in the proof-size basic case of the top-level testbench, which
+enables no best-effort traffic, so no grant was checked there. No full-size
+top-level case was run with them.
 
 7 Faults Found and Limits
 =========================
@@ -434,8 +434,8 @@ sequence, the real one included. Two methods are used.
 The results are listed in the following table. ``make mutant-equiv`` reruns
 every proof of ``EQUIV_MUTANTS`` in ``dv/formal/formal.mk`` and fails unless
 all of them pass. Each proof takes a few minutes. yices did not decide M03
-and M04 in ten minutes. boolector decided M04, M08, M11 and M17, and
-bitwuzla decided M03, each in about a minute of solving.
+and M04 in ten minutes, so boolector is used for M08, M11 and M17 and
+bitwuzla for M03 and M04, each deciding in about a minute of solving.
 
 ===== ============================ ========= ========================================= =========
 ID    Register                     Method    Condition under which it may differ       Result

@@ -63,8 +63,8 @@ EQUIVALENCE = {
 
 OUTPUTS = ["tx_valid", "tx_data", "prdata", "pready", "pslverr", "irq"]
 
-# boolector decides most of them in about a minute, bitwuzla the deskew tags
-SOLVER = {"M03": "bitwuzla"}
+# boolector decides most of them in about a minute, bitwuzla the receive port ones
+SOLVER = {"M03": "bitwuzla", "M04": "bitwuzla"}
 
 MITER = """\
 module eo_equiv_top #(

@@ -134,9 +134,9 @@ Each entry below is a missing feature, a missed target or a test that fails.
   undecided: bmc3 stays at step 20 and the task fails on its 1,200 s
   timeout, so `make formal` fails. `credit:counts` passes with counts and
   CREDIT_INIT below 8. Both are bounded at depth 40 (five rows), so the
-  ring-entry property is checked in simulation only, and the concurrent
-  assertions of `rtl/eo_credit_grant_checker.sv` have not yet run through a
-  top-level case with grants.
+  ring-entry property is checked in simulation only. The concurrent
+  assertions of `rtl/eo_credit_grant_checker.sv` have run only in the
+  proof-size basic case, which has no best-effort traffic.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
   proved as one design, only its calendar, receive, switch, schedule unit
   and credit scheduler parts.
