@@ -318,7 +318,7 @@ calendar         PASS     14 s      Unbounded, k-induction
 switch           PASS     105 s     Unbounded, k-induction at depth 24
 receive cells    PASS     204 s     Bounded at depth 76
 receive payload  PASS     509 s     Bounded at depth 76
-engine table     @TABLE@
+engine table     PASS     1,226 s   Whole first run, six fixed demands
 engine small     PASS     329 s     Whole first run, free demand, two ports
 engine over      PASS     209 s     Whole demand error run
 credit grants    FAIL     1,200 s   Undecided, bmc3 stays at step 20 (timeout)
