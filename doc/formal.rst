@@ -307,9 +307,9 @@ cells and stays there.
 any proof fails, errors or ends undecided. It must be run from the
 repository root. The results below were measured by running each task of
 ``FORMAL_PROOFS`` with sby as ``make formal`` does, on 8 cores shared with
-other jobs (load average near 40), so the run times are long. The credit
-grants task has a timeout of 1,200 s, because with 16-bit counts bmc3 did
-not get past step 20 in that time, and it is reported as failed.
+other jobs (load average near 40), so the run times are long. With 16-bit
+counts the credit grants task had reached step 32 of 40 after 35 minutes,
+so it carries a timeout of 1,200 s and is reported as failed.
 
 ================ ======== ========= ================================================
 Proof            Result   Run time  Note
@@ -321,7 +321,7 @@ receive payload  PASS     509 s     Bounded at depth 76
 engine table     PASS     1,226 s   Whole first run, six fixed demands
 engine small     PASS     329 s     Whole first run, free demand, two ports
 engine over      PASS     209 s     Whole demand error run
-credit grants    FAIL     1,200 s   Undecided, bmc3 stays at step 20 (timeout)
+credit grants    FAIL     1,200 s   Undecided at depth 40 (timeout)
 credit counts    PASS     647 s     Bounded at depth 40, counts below 8
 ================ ======== ========= ================================================
 

@@ -131,8 +131,8 @@ Each entry below is a missing feature, a missed target or a test that fails.
   decided a free demand beyond the first permutation. A free demand is
   proved at two ports only.
 - The credit scheduler proof with full 16-bit counts (`credit:grants`) is
-  undecided: bmc3 stays at step 20 and the task fails on its 1,200 s
-  timeout, so `make formal` fails. `credit:counts` passes with counts and
+  undecided: bmc3 had reached step 32 of 40 after 35 minutes, and the task
+  fails on its 1,200 s timeout, so `make formal` fails. `credit:counts` passes with counts and
   CREDIT_INIT below 8. Both are bounded at depth 40 (five rows), so the
   ring-entry property is checked in simulation only. The concurrent
   assertions of `rtl/eo_credit_grant_checker.sv` have run only in the
