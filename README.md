@@ -79,6 +79,7 @@ every unit runs at the top level.
 | `make mutants-lines` | Finds the line of every mutant by its text, without building |
 | `make mutants-draw-credit` | Draws the credit scheduler's four mutants and searches their catching tests (once) |
 | `make formal` | SymbiYosys proofs at proof size |
+| `make mutant-equiv` | Equivalence proofs of the mutants that no test kills |
 | `make spacing` | Target 3 on the reference model with every miss listed (the summary also runs in `make test`) |
 | `make engine-spacing` | Target 3 on the RTL engine, 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports) |
@@ -116,11 +117,11 @@ named in each row. Targets are the element's requirements.
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
-| Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, 5 survive | `make mutants` |
+| Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, the other 5 proved equivalent | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 98.5 % (993 of 1,008 lines, 11 points excluded), over 16 full-size cases, proof basic and 26 schedule unit runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 98.1 % (505 of 515 arms), cover points 9 of 9 | `make coverage` |
 | `make ci` run time on 8 cores | at most 10 minutes, 30 minutes once coverage and proofs join | 23 minutes with the serial flow, the parallel flow not yet timed alone (see known issues) | `.ci/run` |
-| Proofs at proof size | every property proved | 4 of 4 pass (2 unbounded, 2 bounded at depth 76) | `make formal` |
+| Proofs at proof size | every property proved | 8 of 9 pass (2 unbounded, 6 bounded, the engine ones each over a whole first run), `credit:grants` undecided (see known issues) | `make formal` |
 
 ## Known issues
 
@@ -143,17 +144,27 @@ Each entry below is a missing feature, a missed target or a test that fails.
 - `make pnr` is not written. The eight-port element is over 40,000 cells after
   synthesis, so the layout will run unit by unit. The synthesis timing above
   has no wire load and no clock tree.
-- Five mutants survive every test: M03, M04, M08, M11 and M17 of
-  `dv/mutants/mutants.tsv`. Each changes the reset value of a register that
-  is overwritten before it can reach a pin (deskew tag positions, the
-  present flag, an arbitration flag, a multiplexer select and a counter read
-  stage). None is yet proved equivalent with eqy, and none is waived.
-  `make mutants` reports them without failing.
-- The schedule engine is verified by simulation only. Its SymbiYosys
-  properties (each matching a permutation within the support, the
-  permutation bound) are written as assertions but not yet proved.
+- Five mutants (M03, M04, M08, M11 and M17) are proved equivalent rather
+  than killed, by a Yosys and SymbiYosys miter of two copies of the element
+  (`make mutant-equiv`, doc/formal.rst section 8). eqy is not used for them,
+  because it proves partitions from free register values and cannot assume
+  the reset that makes a reset-value change invisible. M11 is proved with a
+  bounded check from reset (depth 12) and does not cover resets closer than
+  12 cycles apart.
+- The schedule engine proofs are bounded to the first run after reset. At
+  four ports the demand comes from six fixed matrices, because no solver
+  decided a free demand beyond the first permutation. A free demand is
+  proved at two ports only.
+- The credit scheduler proof with full 16-bit counts (`credit:grants`) is
+  undecided: bmc3 had reached step 32 of 40 after 35 minutes, and the task
+  fails on its 1,200 s timeout, so `make formal` fails. `credit:counts` passes with counts and
+  CREDIT_INIT below 8. Both are bounded at depth 40 (five rows), so the
+  ring-entry property is checked in simulation only. The concurrent
+  assertions of `rtl/eo_credit_grant_checker.sv` have run only in the
+  proof-size basic case, which has no best-effort traffic.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
-  proved as one design, only its calendar, receive and switch parts.
+  proved as one design, only its calendar, receive, switch, schedule unit
+  and credit scheduler parts.
 - Coverage and the proofs are not yet part of `make ci`. They join when
   `CI_COVERAGE=1` and `CI_FORMAL=1` are set in the Makefile. The coverage
   misses that remain are the best-effort paths of the crossbar, the
