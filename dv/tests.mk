@@ -9,6 +9,9 @@
 TB_DIR        := dv/tb
 TB_SOURCES    := $(TB_DIR)/eo_tb_pkg.sv $(TB_DIR)/eo_tb_top.sv
 TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv
+TB_INCLUDES   += $(TB_DIR)/eo_regs_map.sv $(TB_DIR)/eo_counter_monitor.sv $(TB_DIR)/eo_irq_monitor.sv
+TB_DPI        := $(TB_DIR)/eo_regs_dpi.c
+TB_REGS_H     := sw/eo_regs.h
 TB_RTL_LIST   ?= rtl/eo_top.f
 TB_RTL_FILES  := $(filter %.sv %.v,$(shell cat $(TB_RTL_LIST) 2>/dev/null))
 TB_CHECKERS   ?=
@@ -39,10 +42,12 @@ TB_LOGS := $(CASES_FULL:%=build/results/full/%.log) \
 # ============================================================================
 
 build/tb_full/Veo_tb_top build/tb_proof/Veo_tb_top: build/tb_%/Veo_tb_top: \
-    $(TB_RTL_LIST) $(TB_RTL_FILES) $(TB_CHECKERS) $(TB_SOURCES) $(TB_INCLUDES) $(TB_WAIVERS)
+    $(TB_RTL_LIST) $(TB_RTL_FILES) $(TB_CHECKERS) $(TB_SOURCES) $(TB_INCLUDES) $(TB_WAIVERS) \
+    $(TB_DPI) $(TB_REGS_H)
 	@mkdir -p $(@D)
 	verilator $(TB_VERILATOR_FLAGS) $(TB_PARAMS_$*) -Mdir $(@D) -o Veo_tb_top \
-	    $(TB_WAIVERS) -f $(TB_RTL_LIST) $(TB_CHECKERS) $(TB_SOURCES)
+	    -CFLAGS -I$(abspath $(dir $(TB_REGS_H))) \
+	    $(TB_WAIVERS) -f $(TB_RTL_LIST) $(TB_CHECKERS) $(TB_SOURCES) $(TB_DPI)
 
 # ============================================================================
 # Case files

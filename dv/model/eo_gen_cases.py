@@ -132,6 +132,13 @@ class CaseBuilder:
         self.worst = rise + 4
         self.anchor = rise
 
+    def irq_after(self, delay, level, label=""):
+        """irq level delay cycles after the access queued last."""
+        self.epoch.ops.append(model.IrqLevel(level=level, delay=delay, label=label))
+
+    def irq_at(self, cycle, level, label=""):
+        self.epoch.ops.append(model.IrqLevel(level=level, cycle=cycle, label=label))
+
     def irqwait_engine(self, limit, label=""):
         """Wait for an engine interrupt that may come as late as limit."""
         self.irqwait(limit, limit, label=label)

@@ -179,6 +179,8 @@ READ_ONLY = {"ID", "CONFIG", "STATUS", "TIMER", "CAL_STATUS", "ENGINE_STATUS",
 WRITE_ONLY = {"FRAME_LOAD", "SWITCH_CTRL", "CAL_ACCESS", "ENGINE_CTRL"}
 
 COUNTERS_PER_PORT = 9
+COUNTER_NAMES     = ("RX_GOOD", "RX_CRC_ERROR", "RX_DROP", "DELINEATION_LOSS", "TX_DATA",
+                     "TX_IDLE", "MISSING", "UNUSED_GRANT", "REQUEST_ERROR")
 
 
 class ModelError(Exception):
@@ -272,6 +274,8 @@ class Access:
     value: int = None
     notes: list = field(default_factory=list)
     timing: object = None
+    irq_levels: tuple = None
+    clears: tuple = None
 
 
 @dataclass
@@ -279,6 +283,16 @@ class IrqWait:
     limit: int
     label: str = ""
     start: tuple = None
+
+
+@dataclass
+class IrqLevel:
+    """irq level in an absolute cycle, or delay cycles after the access before."""
+    level: int
+    cycle: int = None
+    delay: int = None
+    label: str = ""
+    follows: object = None
 
 
 @dataclass
@@ -659,6 +673,23 @@ def decode(addr, sizes):
     return None
 
 
+def register_symbol(addr, sizes):
+    """Name of an address for the testbench, which takes the address from
+    the C register header. Unmapped addresses are written as -."""
+    try:
+        where = decode(addr, sizes)
+    except ModelError:
+        where = None
+    if where is None:
+        return "-"
+    name, index = where
+    if name == "COUNTER":
+        return f"COUNTER.{index[0]}.{COUNTER_NAMES[index[1]]}"
+    if name in FIXED_REGISTERS.values():
+        return name
+    return f"{name}.{index}"
+
+
 class RegisterModel:
     def __init__(self, sizes, build, frames):
         self.sizes = sizes
@@ -841,7 +872,8 @@ class RegisterModel:
         if name == "PERM_COUNT":
             return Outcome("ok", state.perm_count)
         if name == "INT_STATUS":
-            return Outcome("ok", state.int_status, deferred=("int_status",))
+            return Outcome("ok", state.int_status,
+                           deferred=("int_status", len(self.status_clears)))
         if name == "INT_ENABLE":
             return Outcome("ok", state.int_enable)
         if name == "PORT_CTRL":
@@ -1322,6 +1354,7 @@ class EpochModel:
         self.registers = RegisterModel(sizes, build, self.frames)
         self.notes = []
         self.deferred = []
+        self.irq_checks = []
 
     # ------------------------------------------------------------------------
     # APB driver
@@ -1331,9 +1364,18 @@ class EpochModel:
         epoch = self.epoch
         done = (-1, -1)
         segment = []
+        last = None
         for op in epoch.ops + [None]:
             if isinstance(op, Access):
                 segment.append(op)
+                last = op
+                continue
+            if isinstance(op, IrqLevel):
+                if op.delay is not None:
+                    if last is None or op.delay not in (1, 2):
+                        raise ModelError("irq check after an access takes a delay of 1 or 2")
+                    op.follows = last
+                    self.irq_checks.append(op)
                 continue
             timings, done = plan_segment(segment, done, epoch.end_cycle)
             for access, timing in zip(segment, timings):
@@ -1342,8 +1384,19 @@ class EpochModel:
             if isinstance(op, IrqWait):
                 done = self.irq_wait(op, done)
 
+    @staticmethod
+    def irq_level(state):
+        """irq from INT_STATUS and INT_ENABLE, None while it rests on PORT_ALARM."""
+        if state.int_status & state.int_enable & ~INT_PORT_ALARM:
+            return 1
+        return None if state.int_enable & INT_PORT_ALARM else 0
+
     def access(self, op, timing):
+        before = self.irq_level(self.registers.state)
+        clears = len(self.registers.status_clears)
         outcome = self.registers.run(op, timing)
+        op.irq_levels = (before, self.irq_level(self.registers.state))
+        op.clears = (clears, len(self.registers.status_clears))
         op.resp = outcome.resp
         op.value = outcome.value & op.mask if not op.write else 0
         op.notes = list(outcome.notes)
@@ -1523,7 +1576,7 @@ class EpochModel:
                     elif len(seen) > 1:
                         known &= ~bit
             else:
-                clear_count = len(self.registers.status_clears)
+                clear_count = outcome.deferred[1]
                 certain = False
                 possible = False
                 for port in range(ports):
@@ -1539,6 +1592,27 @@ class EpochModel:
                 raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: bits "
                                  f"{op.mask & ~known:#x} are not decided")
             op.value = value & op.mask
+
+        # irq checks after an access, with PORT_ALARM over the access sample
+        for check in self.irq_checks:
+            access = check.follows
+            level = access.irq_levels[check.delay - 1]
+            if level is None:
+                clear_count = access.clears[check.delay - 1]
+                certain = possible = False
+                for port in range(ports):
+                    bits = self.status_bits(port, access.timing.sample, clear_count)
+                    for bit in ALARMS:
+                        certain |= bits[bit] == {True}
+                        possible |= True in bits[bit]
+                if certain != possible:
+                    raise ModelError(f"irq after {access.label or hex(access.addr)} at "
+                                     f"{access.cycle} rests on an undecided alarm")
+                level = int(certain)
+            if level != check.level:
+                raise ModelError(f"irq check {check.label or ''} after "
+                                 f"{access.label or hex(access.addr)} at {access.cycle}: "
+                                 f"case expects {check.level}, model gives {level}")
 
     # ------------------------------------------------------------------------
     # Crossbar and transmit side
@@ -1679,6 +1753,14 @@ def write_stim(path, scenario):
                     lines.append(f"# {op.label}")
                 lines.append(f"irqwait {op.limit}")
                 continue
+            if isinstance(op, IrqLevel):
+                if op.label:
+                    lines.append(f"# {op.label}")
+                if op.delay is None:
+                    lines.append(f"irq {op.cycle} {op.level}")
+                else:
+                    lines.append(f"irqafter {op.delay} {op.level}")
+                continue
             if op.label:
                 lines.append(f"# {op.label}")
             for note in op.notes:
@@ -1687,7 +1769,7 @@ def write_stim(path, scenario):
             data = op.data if op.write else op.value
             mask = 0xFFFFFFFF if op.write else op.mask
             text = (f"apb {op.cycle} {direction} {op.addr:#06x} {data:#010x} "
-                    f"{mask:#010x} {op.resp}")
+                    f"{mask:#010x} {op.resp} {register_symbol(op.addr, sizes)}")
             lines.append(text + (" exact" if op.exact else ""))
         for cell in sorted(epoch.cells, key=lambda c: (c.cycle, c.port)):
             lines.append(f"cell {cell.port} {cell.cycle} {cell.type} {cell.flags} "

@@ -62,6 +62,15 @@ package eo_tb_pkg;
     int          line;
   } apb_op_t;
 
+  // Level of irq in one cycle, or a number of cycles after an access completes
+  typedef struct {
+    bit after;
+    int cycle;
+    int operation;
+    bit level;
+    int line;
+  } irq_check_t;
+
   typedef struct packed {
     bit        psel;
     bit        penable;
@@ -117,6 +126,7 @@ package eo_tb_pkg;
     int         delay[int];
     stim_cell_t cells[$];
     apb_op_t    operations[$];
+    irq_check_t irq_checks[$];
     window_t    windows[$];
     expect_t    records[$];
 
@@ -364,8 +374,11 @@ package eo_tb_pkg;
     return {port, frame, slot, tag};
   endfunction
 
+  `include "eo_regs_map.sv"
   `include "eo_line_card.sv"
   `include "eo_apb_driver.sv"
   `include "eo_tx_checker.sv"
+  `include "eo_counter_monitor.sv"
+  `include "eo_irq_monitor.sv"
 
 endpackage

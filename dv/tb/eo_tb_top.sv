@@ -97,6 +97,22 @@ module eo_tb_top #(
     end
   endfunction
 
+  // Mapped registers are driven at the address of the C header, and a stimulus
+  // address that differs from it stops the run
+  function automatic int unsigned stim_address(string token, string symbol, int line);
+    int unsigned address;
+    int unsigned header;
+    string       problem;
+    address = int'(number(token, "stim", line));
+    if (symbol == "-") return address;
+    if (!header_address(symbol, header, problem)) reject("stim", line, problem);
+    if (header != address) begin
+      reject("stim", line, $sformatf("register header places %s at 0x%04h, the stimulus at 0x%04h",
+                                     symbol, header, address));
+    end
+    return header;
+  endfunction
+
   function automatic void check_config(string tokens[$], string file, int line);
     int values[4];
     int build[4];
@@ -198,7 +214,7 @@ module eo_tb_top #(
 
         "apb": begin
           apb_op_t operation;
-          need_tokens(tokens, 7, "stim", line);
+          need_tokens(tokens, 8, "stim", line);
           if (tokens[2] != "R" && tokens[2] != "W") reject("stim", line, {"direction ", tokens[2]});
           if (tokens[6] != "ok" && tokens[6] != "err") begin
             reject("stim", line, {"response ", tokens[6]});
@@ -206,11 +222,11 @@ module eo_tb_top #(
           operation.irq_wait     = 0;
           operation.cycle        = int'(number(tokens[1], "stim", line));
           operation.write        = tokens[2] == "W";
-          operation.addr         = int'(number(tokens[3], "stim", line));
+          operation.addr         = stim_address(tokens[3], tokens[7], line);
           operation.data         = int'(number(tokens[4], "stim", line));
           operation.mask         = int'(number(tokens[5], "stim", line));
           operation.expect_error = tokens[6] == "err";
-          operation.exact        = tokens.size() == 8;
+          operation.exact        = tokens.size() == 9;
           operation.line         = line;
           epoch.operations.push_back(operation);
         end
@@ -223,6 +239,20 @@ module eo_tb_top #(
           operation.cycle    = int'(number(tokens[1], "stim", line));
           operation.line     = line;
           epoch.operations.push_back(operation);
+        end
+
+        "irq", "irqafter": begin
+          irq_check_t check;
+          need_tokens(tokens, 3, "stim", line);
+          check.after     = tokens[0] == "irqafter";
+          check.cycle     = int'(number(tokens[1], "stim", line));
+          check.level     = number(tokens[2], "stim", line) != 0;
+          check.operation = epoch.operations.size() - 1;
+          check.line      = line;
+          if (check.after && (check.operation < 0 || epoch.operations[check.operation].irq_wait)) begin
+            reject("stim", line, "irqafter must follow an apb record");
+          end
+          epoch.irq_checks.push_back(check);
         end
 
         default: reject("stim", line, $sformatf("unknown record %s", tokens[0]));
@@ -359,6 +389,8 @@ module eo_tb_top #(
   eo_line_card  line_cards[PORTS];
   eo_apb_driver apb_driver;
   eo_tx_checker tx_checker;
+  eo_counter_monitor counter_monitor;
+  eo_irq_monitor     irq_monitor;
 
   function automatic void load_epoch(eo_epoch epoch);
     foreach (line_cards[p]) begin
@@ -449,6 +481,8 @@ module eo_tb_top #(
 
   task automatic run_epoch(eo_epoch epoch);
     load_epoch(epoch);
+    counter_monitor.start_epoch();
+    irq_monitor.start_epoch(epoch.irq_checks);
     lanes_running = 1;
     lane_cycle    = 0;
     for (int cycle = 0; cycle <= epoch.end_cycle; cycle++) begin
@@ -459,10 +493,23 @@ module eo_tb_top #(
         tx_checker.check_zero_data(cycle, p, tx_valid[p], tx_data[p]);
         tx_checker.step(cycle, p, tx_valid[p], tx_data[p]);
       end
+      counter_monitor.apply_pending(cycle);
+      irq_monitor.step(cycle, irq);
+      if (psel && penable && pready) begin
+        counter_monitor.observe_access(cycle, pwrite, 32'(paddr), pwdata, prdata, pslverr,
+                                       apb_driver.current.line);
+        irq_monitor.completed(cycle, apb_driver.head - 1);
+      end
       apb_driver.step(cycle, pready, prdata, pslverr, irq, bus);
       drive_apb(bus);
       drive_lanes();
+      for (int p = 0; p < PORTS; p++) begin
+        counter_monitor.observe_rx(cycle, p, rx_valid[p], rx_data[p]);
+        counter_monitor.observe_tx(cycle, p, tx_valid[p], tx_data[p]);
+      end
     end
+    counter_monitor.finish_epoch();
+    irq_monitor.finish_epoch(epoch.end_cycle);
     tx_checker.finish_epoch(epoch.end_cycle);
     apb_driver.finish(epoch.end_cycle);
   endtask
@@ -512,6 +559,8 @@ module eo_tb_top #(
     foreach (line_cards[p]) line_cards[p] = new(p, BEATS);
     apb_driver = new($test$plusargs("apb_trace"));
     tx_checker = new(PORTS, BEATS, SLOTS);
+    counter_monitor = new(PORTS, BEATS, SLOTS, CONTROL, $test$plusargs("counter_diag"));
+    irq_monitor     = new();
 
     total_cycles = IDLE_MARGIN;
     foreach (epochs[e]) total_cycles += epochs[e].cycles();
@@ -532,6 +581,8 @@ module eo_tb_top #(
       run_epoch(epochs[e]);
     end
 
+    counter_monitor.summary();
+    irq_monitor.summary();
     $display("target1: %0d reserved cells, latency min %0d max %0d cycles",
              tx_checker.reserved_cells, tx_checker.latency_min, tx_checker.latency_max);
     if (tx_checker.reserved_cells == 0) begin
