@@ -614,6 +614,26 @@ c   Name             Event
 8   REQUEST_ERROR    Request or credit update ignored (this port as input)
 === ================ =========================================================
 
+Every event is counted in a fixed cycle, given in the following table from
+the cycle n of the event at the pins. A clear that takes effect in cycle w
+leaves exactly the events counted in cycle w or later. A read that completes
+in cycle c returns exactly the events counted in cycle c - 3 or earlier, also
+when it meets the flush of the same counter.
+
+================================= ========================================== ==========
+Event                             Cycle n at the pins                        Counted in
+================================= ========================================== ==========
+RX_GOOD, RX_CRC_ERROR,            Beat 0 of the header at the receive pins   n + 2
+DELINEATION_LOSS, and RX_DROP
+for type, window or duplicate
+RX_DROP for a gap                 The cycle in which the missing beat was    n + 2
+                                  due, with ``rx_valid`` low
+TX_DATA, TX_IDLE                  Beat 0 at the transmit pins, T(d)          n
+MISSING                           T(d) of the departure slot d = t + 6       n - 5
+================================= ========================================== ==========
+
+The count cycles of UNUSED_GRANT and REQUEST_ERROR are not fixed yet.
+
 11.2 Interrupts
 ---------------
 

@@ -66,8 +66,9 @@ engine_built        True    ENGINE_STATUS, ENGINE_CYCLES and PERM_COUNT read
                             zero, ENGINE_CTRL.START and every DEMAND access
                             are refused
 counters_built      True    Every COUNTER access is refused. While set, a
-                            counter access completes and its value is not
-                            checked
+                            counter access completes, and its value is
+                            checked by the counter monitor of section 6,
+                            not by the model
 =================== ======= ===================================================
 
 With a switch set, the model refuses to write a case that needs the missing
@@ -162,7 +163,7 @@ one frame before the cut-off. The stimulus gives the latest decision, the
 cut-off and the margin in a comment. A case that switches to an engine
 calendar therefore runs for more than 300,000 cycles.
 
-The audit of section 6 rebuilds the calendar of an accepted START from the
+The audit of section 7 rebuilds the calendar of an accepted START from the
 accepted DEMAND writes with the schedule engine reference model, and an
 accepted ABORT leaves that shadow unknown.
 
@@ -194,9 +195,11 @@ The records of NAME.stim have the following fields.
    link PORT DELAY
    cell PORT CYCLE TYPE FLAGS TAG FRAME SLOT RPORT COUNT CREDIT ERR
    junk PORT CYCLE COUNT SEED
-   apb CYCLE W ADDR DATA MASK RESP [exact]
-   apb CYCLE R ADDR DATA MASK RESP [exact]
+   apb CYCLE W ADDR DATA MASK RESP REG [exact]
+   apb CYCLE R ADDR DATA MASK RESP REG [exact]
    irqwait CYCLE_LIMIT
+   irq CYCLE LEVEL
+   irqafter DELAY LEVEL
 
 Their meaning is given in the following table.
 
@@ -220,6 +223,9 @@ apb         One access. The driver starts its setup phase in the first idle
 irqwait     The driver waits for ``irq`` and starts the next access in the
             cycle after it rises, failing if ``irq`` stays low past
             CYCLE_LIMIT
+irq         ``irq`` must be LEVEL in CYCLE
+irqafter    ``irq`` must be LEVEL in the cycle DELAY cycles after the
+            completion of the access on the line before
 =========== ===================================================================
 
 The ERR field of a cell is ``none``, ``crc`` (both CRC bytes inverted) or
@@ -227,7 +233,9 @@ The ERR field of a cell is ``none``, ``crc`` (both CRC bytes inverted) or
 K). Payload bytes come from the payload function of (PORT, FRAME, SLOT, TAG).
 
 An APB record is issued in file order by one driver with PSTRB 0xF and PPROT
-0. RESP is ``ok`` or ``err``, the expected PSLVERR. A read passes when
+0. RESP is ``ok`` or ``err``, the expected PSLVERR. REG names the register
+(section 6.1), and the driver places the address of that name in the C
+register header on the bus. A read passes when
 (PRDATA & MASK) equals DATA, and a write ignores MASK. A refused read expects
 zero.
 
@@ -401,7 +409,7 @@ the pins. It prints ``target1: N reserved cells, latency min A max B cycles``
 and fails unless A and B are both 48. The cases ``skew_limit``,
 ``switch_last_slot`` and ``switch_wrap`` carry the limit cases.
 
-6 Generator
+7 Generator
 ===========
 
 The generator writes every case at one size into a folder:
@@ -433,15 +441,15 @@ A case also states the response and read value it means to test. The
 generator stops when the model disagrees, so a mistake in a case cannot turn
 into a silently weaker check.
 
-7 Limits
+8 Limits
 ========
 
 The following points are not covered by these cases:
 
 * Partial write strobes cannot be expressed, because the stimulus always
   drives PSTRB 0xF.
-* Best effort, grants, credits and the counters wait for their units, as
-  described in section 2.2.
+* Best effort, grants and credits wait for their unit, as described in
+  section 2.2.
 * The refusals while busy and the abort fall within the first 1,336 cycles
   after START, the only span in which BUSY is certain. The abort may therefore
   come before the spreader has written a row, and the arm is not tried
@@ -453,7 +461,7 @@ The following points are not covered by these cases:
 * Reads of fields wider than their register (SWITCH_FRAME above bit 15,
   CAL_DATA bits 6:5) expect zero in the unused bits.
 
-7.1 Planned cases for the credit scheduler
+8.1 Planned cases for the credit scheduler
 ------------------------------------------
 
 The following cases are planned for the credit scheduler and wait for it.
@@ -478,10 +486,10 @@ Case                     Check                                               Fin
                          the ring, the pool back to CREDIT_INIT once idle
 ======================== =================================================== ========
 
-8 Schedule Engine Testbench
+9 Schedule Engine Testbench
 ===========================
 
-8.1 Harness
+9.1 Harness
 -----------
 
 The schedule unit has a testbench of its own (``dv/tb/engine/eo_engine_tb.sv``).
@@ -498,7 +506,7 @@ calls the check, stuffing, decomposition and spreader functions of the model
 at that size and writes the files in the production layout, with the unused
 ports left zero.
 
-8.2 Run Checks
+9.2 Run Checks
 --------------
 
 A run writes every demand entry through the demand window, reads every entry
@@ -534,7 +542,7 @@ Busy refusals     A demand write and a demand read 3 and 43 cycles after the
 Control rows are not compared, because nothing writes them and RAM contents
 are not reset.
 
-8.3 Special Cases
+9.3 Special Cases
 -----------------
 
 A demand error run is preceded by a completed run of another case. It must
@@ -556,7 +564,7 @@ row may be written twice, no write may follow the fall of busy, and neither
 a done event nor SHADOW_VALID may appear. A completed run then restarts from
 the same demand and is checked in full.
 
-8.4 Runs
+9.4 Runs
 --------
 
 ``make engine-test`` runs every case in the following table and prints the
@@ -597,7 +605,7 @@ Run                    Fault                          Error expected
                        ``row_over``
 ====================== ============================== ==========================
 
-8.5 Slot Spacing
+9.5 Slot Spacing
 ----------------
 
 ``make engine-spacing`` runs seeds 1 to 200 through the RTL with the calendar
@@ -609,7 +617,7 @@ of connections without a miss. The target fails below 95 %. A seed takes
 about 0.3 s of simulation and 0.5 s of model time, so the 200 seeds take
 under three minutes on one core and under a minute with ``make -j8``.
 
-8.6 Results
+9.6 Results
 -----------
 
 The results measured on the RTL are given in the following table.
@@ -624,7 +632,7 @@ Target 3 (seeds 1-200)    189,128 of 204,800 connections without a miss
                           (92.348 %), so target 3 is not met
 ========================= ==================================================
 
-8.7 Limits
+9.7 Limits
 ----------
 
 The following points are not covered by this testbench:

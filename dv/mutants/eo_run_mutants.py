@@ -24,7 +24,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
-COPIED = ("rtl", "dv", "syn", "sw", "Makefile")
+COPIED = ("rtl", "dv", "syn", "Makefile")
 
 TOP_CANDIDATES = ["proof:basic", "full:basic", "full:registers", "full:drain",
                   "full:switch_last_slot", "full:switch_wrap", "full:crc_delineation",

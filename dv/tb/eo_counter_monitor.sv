@@ -34,11 +34,11 @@ class eo_counter_monitor;
   // Count cycle of an event, from its cycle at the pins. Receive events take
   // the cycle of the header beat or of the missing beat of a gap, transmit
   // events and MISSING the first cycle of the departure slot.
-  static int COUNT_DELAY[CLASSES] = '{3, 1, -4, 0};
+  static int COUNT_DELAY[CLASSES] = '{2, 0, -5, 0};
 
   // A read that completes in cycle c returns the events counted in cycle
   // c - READ_DELAY or earlier
-  static int READ_DELAY = 2;
+  static int READ_DELAY = 3;
 
   typedef struct {
     int cycle;
@@ -122,6 +122,7 @@ class eo_counter_monitor;
   bit          rx_unknown[];
   bit          header_updates[];
   int          release_cycle[];
+  int          last_header[];
 
   // Events, reads and clears of the running epoch
   event_t      events[][COUNTER_KINDS][$];
@@ -208,6 +209,7 @@ class eo_counter_monitor;
     rx_unknown        = new[ports];
     header_updates    = new[ports];
     release_cycle     = new[ports];
+    last_header       = new[ports];
     events            = new[ports];
     last_clear        = new[ports];
 
@@ -313,6 +315,10 @@ class eo_counter_monitor;
       // Reset clears delineation and tags, and a port disabled after
       // traffic keeps a state that the specification does not give
       if ((port_ctrl[p] & port_reset) == 0 && was_reset) release_cycle[p] = cycle;
+      if (diagnose && (port_ctrl[p] & port_reset) != 0 && !was_reset) begin
+        $display("TRACE cycle %0d: port %0d in reset, last header beat in SYNC %0d", cycle, p,
+                 last_header[p]);
+      end
       if ((port_ctrl[p] & port_reset) != 0 && !was_reset) begin
         rx_state[p] = HUNT;
         tracking[p] = 0;
@@ -482,6 +488,7 @@ class eo_counter_monitor;
     int entry;
 
     add_event(port, RX_GOOD, cycle, 1);
+    last_header[port] = cycle;
     if (header[122] || header[121]) header_updates[port] = 1;
     cell_type = int'(header[127:124]);
     if (cell_type != 1 && cell_type != 2) begin

@@ -6,9 +6,13 @@ class eo_irq_monitor;
   irq_check_t checks[$];
   int         due[$];
   int         checked;
+  bit         trace;
+  bit         last_level;
 
-  function new();
-    checked = 0;
+  function new(bit trace_edges);
+    checked    = 0;
+    trace      = trace_edges;
+    last_level = 0;
   endfunction
 
   function void start_epoch(irq_check_t epoch_checks[$]);
@@ -24,6 +28,8 @@ class eo_irq_monitor;
   endfunction
 
   function void step(int cycle, bit irq);
+    if (trace && irq != last_level) $display("TRACE cycle %0d: irq %0d", cycle, irq);
+    last_level = irq;
     foreach (checks[i]) begin
       if (due[i] != cycle) continue;
       checked++;

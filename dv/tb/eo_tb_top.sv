@@ -560,7 +560,7 @@ module eo_tb_top #(
     apb_driver = new($test$plusargs("apb_trace"));
     tx_checker = new(PORTS, BEATS, SLOTS);
     counter_monitor = new(PORTS, BEATS, SLOTS, CONTROL, $test$plusargs("counter_diag"));
-    irq_monitor     = new();
+    irq_monitor     = new($test$plusargs("irq_trace"));
 
     total_cycles = IDLE_MARGIN;
     foreach (epochs[e]) total_cycles += epochs[e].cycles();
