@@ -45,8 +45,9 @@ DR-10 Eight-port element over 40,000 cells                 Medium   Layout runs 
                                                                     otherwise unit by unit                         (122,799 cells, so unit by
                                                                                                                    unit)
 DR-11 Counter read meets its flush and steps back or       Low      Read forwarded the flushed value               Counter checker assertions
-      counts twice                                                                                                 in every case. Event-count
-                                                                                                                   test planned
+      counts twice                                                                                                 in every case,
+                                                                                                                   ``counters_rate`` (exact
+                                                                                                                   reads at every flush phase)
 SR-1  Three iSLIP iterations fill at most 69 % of free     High     Maximal matching per slot with a wrapped       Planned
       pairs with a legal 50 % calendar                              wavefront arbiter                              ``be_half_calendar``
 SR-2  A queue of 65,536 cells makes the outstanding        Medium   Requests may lead the known grant count by     Planned

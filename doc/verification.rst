@@ -392,10 +392,15 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ``engine_full_port``     4,039,256  1,066     0        1,665    35,231   0
 ``engine_demand_error``  72,528     3,870     2        134,481  91,823   0
 ``engine_busy_rules``    4,145,752  1,084     6        34,272   2,624    0
+``counters_rate``        43,816     3,036     0        64,503   46,953   0
+``counters_clear``       37,744     2,801     0        53,356   33,812   0
+``interrupts``           20,568     1,671     2        9,804    8,660    0
+``reset_first_access``   46,651     4,024     0        34,924   24,038   84
 ======================== ========== ========= ======== ======== ======== ========
 
 Most ``any`` records lie in the first slots of an epoch, where the enables of
-32 ports follow one another without exact cycles.
+32 ports follow one another without exact cycles. The counter, interrupt and
+reset cases are described in section 6.
 
 5 Target 1
 ==========
@@ -408,6 +413,156 @@ measures on its own the cycle in which the header of that cell appears at
 the pins. It prints ``target1: N reserved cells, latency min A max B cycles``
 and fails unless A and B are both 48. The cases ``skew_limit``,
 ``switch_last_slot`` and ``switch_wrap`` carry the limit cases.
+
+6 Counter, Interrupt and Reset Checks
+=====================================
+
+6.1 Register header
+-------------------
+
+The testbench takes every register address from the C register header. The
+generator writes the name of the register after each ``apb`` record (``CTRL``,
+``PORT_CTRL.5``, ``COUNTER.3.TX_DATA``, or ``-`` for an address that is meant
+to be unmapped). A DPI-C file compiled from the header
+(``dv/tb/eo_regs_dpi.c``) returns the address of the name, with the counter
+index taken from the header as well, and the driver places that address on
+the bus. When it differs from the address that the model wrote, the run stops
+at that stimulus line, so a wrong offset, stride or counter index in the
+header fails every case that accesses the register. The counter monitor
+decodes the bus with the same header addresses and fields. The fields and
+counter indices of the header were also compared by reading with sections
+10.2 and 11 of the Interface Specification, and they agree.
+
+6.2 Counter monitor
+-------------------
+
+The counter monitor (``dv/tb/eo_counter_monitor.sv``) counts every event on
+its own from the pins and from the accepted APB writes, and never from the
+model or from signals inside the element. The sources are listed in the
+following table.
+
+======================== =====================================================
+Counter                  Counted from
+======================== =====================================================
+RX_GOOD, RX_CRC_ERROR,   HUNT, PRESYNC and SYNC run over the valid beats at the
+DELINEATION_LOSS         receive pins, with the CRC of every beat recomputed
+RX_DROP                  Type, window and duplicate checks of every accepted
+                         cell, from its header, the frame timer and four
+                         deskew tags, and a missing beat of a stored cell
+TX_DATA, TX_IDLE         Type field of beat 0 at the transmit pins
+MISSING                  An idle cell, or no cell, at the transmit pins in a
+                         slot whose source row reserves the output, from a
+                         calendar mirror built from the accepted CAL_DATA,
+                         CAL_ACCESS, SWITCH_FRAME and SWITCH_CTRL accesses
+UNUSED_GRANT,            Zero while CTRL.BE_ENABLE has never been set and no
+REQUEST_ERROR            good header has carried RV or CV in the epoch,
+                         otherwise not checked
+======================== =====================================================
+
+CTRL, PORT_CTRL and FRAME_LOAD writes change the monitor's state in the cycle
+after they complete. Every counter read is compared at the end of its epoch
+with the count rule of section 11.1 of the Interface Specification, so an
+event counted before its cell reaches the pins is still placed correctly.
+The value must be exact. An event whose existence the monitor cannot decide
+widens the expected value to a range: a slot with ``tx_valid`` low at an
+output that a calendar may reserve, or a row that the schedule engine wrote.
+The receive counters of a port that is disabled after traffic are not
+checked, because the specification does not give the state it keeps. Every
+run prints ``counters: N reads checked, M not checked`` and the number of
+header beats that met the first cycle after a port reset. With
+``+counter_diag`` it also prints, per group of counters, the range of pin to
+read and pin to count delays that explains every read.
+
+6.3 Interrupt checks
+--------------------
+
+``irq`` is checked in exact cycles by the ``irq`` and ``irqafter`` records of
+section 3.2. The model checks the level of every ``irqafter`` record from
+INT_STATUS and INT_ENABLE after the access before it, with PORT_ALARM decided
+from the receive side. Absolute ``irq`` records are placed by the case from
+its own plan of the swap cycle, of the cycle in which an exact arm is decided
+or of the pin cycle of a late cell. ``+irq_trace`` prints every edge of
+``irq``.
+
+6.4 Cases
+---------
+
+The cases of this section are listed in the following table. Each is run
+like every other case of section 4.
+
+======================== ====================================================
+Case                     Checks
+======================== ====================================================
+``counters_rate``        Full-rate traffic on every port with CRC errors, a
+                         delineation loss and recovery, unknown types, a late
+                         and an early link, gaps, duplicates, idle cells and
+                         an input that leaves every third slot empty. 400
+                         exact reads of one counter every 19 cycles and two
+                         runs of 200 every 23 cycles, to meet every phase of
+                         the counter flush (DR-11), then two reads of every
+                         counter of every port
+``counters_clear``       Every counter cleared under traffic with nonzero
+                         written data and read back, 96 exact clears spread
+                         over every phase of the slot, each followed by two
+                         reads, and a last read of every counter
+``interrupts``           SWITCH_DONE, SWITCH_MISSED and PORT_ALARM set by their
+                         event with ``irq`` one cycle behind INT_STATUS,
+                         writing 0 keeps a bit, write 1 to clear, a bit set
+                         while disabled raises ``irq`` when enabled, PORT_ALARM
+                         not cleared through INT_STATUS and cleared through
+                         PORT_STATUS
+``reset_first_access``   Eight port resets under traffic whose releases fall
+                         in the eight phases of the slot, each with an access
+                         in the first cycle after it ends, a best-effort reset
+                         with an access right after it, ``rst_n`` in
+                         mid-traffic with a counter read in cycle 0 of the new
+                         epoch, every counter zero after ``rst_n`` and counting
+                         again
+======================== ====================================================
+
+The reset checks that apply in every epoch are made by the testbench itself:
+no APB access completes while ``rst_n`` is low (a read is held on the bus
+through the reset), ``tx_valid`` is low from the second reset cycle, and
+``tx_data`` is zero with ``tx_valid`` low. ``tx_valid`` low in port reset from
+the next slot boundary and the undisturbed traffic of every other port are
+checked through the ``off`` and ``tx`` records of the model.
+
+6.5 Results
+-----------
+
+The results with the full-size testbench (``make build/results/full/NAME.log``)
+are given in the following table.
+
+======================== ======= ==============================================
+Case                     Result  Reason
+======================== ======= ==============================================
+``counters_rate``        Pass    1,376 counter reads exact
+``counters_clear``       Pass    768 counter reads exact
+``interrupts``           Fail    ``irq`` rises one cycle late after SWITCH_DONE,
+                                 SWITCH_MISSED and PORT_ALARM. The 17 checks
+                                 after register writes pass
+``reset_first_access``   Fail    A header beat presented in the cycle before
+                                 PORT_RESET takes effect is not counted in
+                                 RX_GOOD (ports 8, 14 and 25)
+======================== ======= ==============================================
+
+6.6 Limits
+----------
+
+The following points are not covered:
+
+* Counter wrap is not reached. At one event per slot a counter needs 2^35
+  cycles (86 s of element time) to wrap, against about 50,000 cycles per case.
+* UNUSED_GRANT, REQUEST_ERROR, the CREDIT_ERROR alarm and the credit effect of
+  a best-effort reset wait for the credit scheduler. A best-effort reset is
+  only shown to leave the reserved traffic and the counters unchanged.
+* INTERNAL_ERROR cannot be raised by any legal demand. ENGINE_DONE and
+  DEMAND_ERROR are seen through ``irqwait`` in the engine cases, whose end
+  cycle is not known to the testbench.
+* Receive beats during ``rst_n`` come only from cells in flight when the
+  epoch is cut (links with 24 cycles of delay), because the stimulus drops
+  activity after the end of an epoch. After ``rst_n`` every port is disabled,
+  so a beat in the first cycle after ``rst_n`` cannot be accepted.
 
 7 Generator
 ===========

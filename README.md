@@ -106,8 +106,15 @@ Each entry below is a missing feature, a missed target or a test that fails.
   2 x 1,008 / k, against 95 %. Two walk-back rules were measured (least D'
   at 89.991 % and the shorter-piece rule now specified at 92.348 %), and no
   rule within the specified algorithm reached 95 %.
-- Counter values are not yet checked against the testbench's own event
-  counts. The top-level cases check only that counter accesses complete.
+- The case `interrupts` fails: `irq` rises one cycle later than the
+  specification gives after SWITCH_DONE, SWITCH_MISSED and PORT_ALARM are
+  set by their events (three cycles after the event instead of two). The
+  `irq` timing after register writes is as specified.
+- The case `reset_first_access` fails: a header beat presented in the cycle
+  before PORT_RESET takes effect is not counted in RX_GOOD, although the
+  port is still active in that cycle.
+- UNUSED_GRANT and REQUEST_ERROR are checked only to stay zero while best
+  effort is off, and counter wrap is not reached in any case.
 - 400 MHz is not shown at full size. Before placement the worst path
   (-5,599 ps) is the deskew read address, decoded from the shared frame
   timer and merged across the 32 ports, which drives the address pins of 192
