@@ -428,7 +428,10 @@ to be unmapped). A DPI-C file compiled from the header
 index taken from the header as well, and the driver places that address on
 the bus. When it differs from the address that the model wrote, the run stops
 at that stimulus line, so a wrong offset, stride or counter index in the
-header fails every case that accesses the register. The counter monitor
+header fails every case that accesses the register. Every register of the
+map and every counter name is accessed by at least one full-size case. A
+proof-size run with PORT_STATUS moved by four bytes in a copy of the header
+stopped at the first PORT_STATUS record. The counter monitor
 decodes the bus with the same header addresses and fields. The fields and
 counter indices of the header were also compared by reading with sections
 10.2 and 11 of the Interface Specification, and they agree.
@@ -498,9 +501,10 @@ Case                     Checks
                          and an early link, gaps, duplicates, idle cells and
                          an input that leaves every third slot empty. 400
                          exact reads of one counter every 19 cycles and two
-                         runs of 200 every 23 cycles, to meet every phase of
-                         the counter flush (DR-11), then two reads of every
-                         counter of every port
+                         runs of 200 every 23 cycles, which meet every phase
+                         of any flush period up to 400 cycles that 19 does
+                         not divide (DR-11), then two reads of every counter
+                         of every port
 ``counters_clear``       Every counter cleared under traffic with nonzero
                          written data and read back, 96 exact clears spread
                          over every phase of the slot, each followed by two
