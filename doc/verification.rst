@@ -379,14 +379,14 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ``basic``                65,616     9,103     0        38,586   34,533   1,121
 ``basic`` (proof)        976        36        0        72       205      29
 ``full_port``            25,176     1,399     0        4,386    38,045   1,121
-``skew_limit``           24,656     1,664     0        18,733   21,618   1,121
+``skew_limit``           29,800     1,952     0        18,733   21,618   1,121
 ``switch_last_slot``     50,776     3,278     1        42,675   29,293   0
 ``switch_wrap``          32,848     1,667     1        39,006   34,114   1,248
 ``drain``                36,952     3,271     6        28,648   20,792   0
-``crc_delineation``      24,656     1,644     0        22,185   18,166   1,121
-``gap``                  24,656     1,682     0        22,179   18,172   1,121
-``port_reset``           20,568     1,663     0        11,157   12,802   1,157
-``rst_n``                39,515     3,337     1        14,942   25,218   1,632
+``crc_delineation``      29,800     1,932     0        22,185   18,166   1,121
+``gap``                  29,800     1,970     0        22,179   18,172   1,121
+``port_reset``           25,712     1,951     0        11,157   12,802   1,157
+``rst_n``                44,659     3,625     1        14,942   25,218   1,632
 ``registers``            18,520     1,802     62       4,953    9,671    0
 ``engine_switch``        4,046,928  1,068     0        60,882   12,230   1,184
 ``engine_full_port``     4,039,256  1,066     0        1,665    35,231   0
@@ -524,6 +524,11 @@ Case                     Checks
                          again
 ======================== ====================================================
 
+The cases ``skew_limit``, ``crc_delineation``, ``gap``, ``port_reset`` and
+``rst_n`` end with a read of every counter of every port, so the drop, CRC
+and delineation rules of their special cells are checked against the counts
+as well.
+
 The reset checks that apply in every epoch are made by the testbench itself:
 no APB access completes while ``rst_n`` is low (a read is held on the bus
 through the reset), ``tx_valid`` is low from the second reset cycle, and
@@ -548,6 +553,10 @@ Case                     Result  Reason
 ``reset_first_access``   Fail    A header beat presented in the cycle before
                                  PORT_RESET takes effect is not counted in
                                  RX_GOOD (ports 8, 14 and 25)
+``skew_limit``,          Pass    288 counter reads exact in each
+``crc_delineation``,
+``gap``, ``port_reset``,
+``rst_n``
 ======================== ======= ==============================================
 
 6.6 Limits

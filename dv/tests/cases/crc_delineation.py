@@ -3,7 +3,7 @@
 # ----------------------------------------------------------------------------
 
 from eo_ref_model import (REG_PORT_STATUS, STATUS_LOSS, STATUS_SYNC, FLAG_CV,
-                          TYPE_IDLE)
+                          TYPE_IDLE, COUNTERS_PER_PORT, REG_COUNTER)
 
 SEED = 107
 SIZES = ("full",)
@@ -78,4 +78,10 @@ def build(b):
     b.write(REG_PORT_STATUS + 4 * LOST, STATUS_LOSS)
     b.read(REG_PORT_STATUS + 4 * LOST, mask=0xF, value=STATUS_SYNC,
            label="alarm cleared")
+    # Every counter, once the traffic has ended
+    for port in range(sizes.ports):
+        for index in range(COUNTERS_PER_PORT):
+            b.read(REG_COUNTER + 64 * port + 4 * index, mask=0,
+                   cycle=(last + 2) * 8 if not (port or index) else 0,
+                   label="every counter" if not (port or index) else "")
     b.finish()

@@ -2,7 +2,7 @@
 # gap.py : valid gaps, duplicate stamps, types and ignored slot bits
 # ----------------------------------------------------------------------------
 
-from eo_ref_model import TYPE_BE, TYPE_IDLE
+from eo_ref_model import TYPE_BE, TYPE_IDLE, COUNTERS_PER_PORT, REG_COUNTER
 
 SEED = 108
 SIZES = ("full",)
@@ -84,4 +84,10 @@ def build(b):
     last = first + sizes.slots - 1
     b.traffic(first - 2 * control, last, special=special)
     b.check(first - control, last)
+    # Every counter, once the traffic has ended
+    for port in range(sizes.ports):
+        for index in range(COUNTERS_PER_PORT):
+            b.read(REG_COUNTER + 64 * port + 4 * index, mask=0,
+                   cycle=(last + 2) * 8 if not (port or index) else 0,
+                   label="every counter" if not (port or index) else "")
     b.finish()

@@ -3,7 +3,7 @@
 # ----------------------------------------------------------------------------
 
 from eo_ref_model import (REG_PORT_CTRL, REG_PORT_STATUS, PORT_RESET, PORT_RX_EN,
-                          PORT_TX_EN, STATUS_SYNC)
+                          PORT_TX_EN, STATUS_SYNC, COUNTERS_PER_PORT, REG_COUNTER)
 
 SEED = 109
 SIZES = ("full",)
@@ -48,4 +48,10 @@ def build(b):
     last = first + sizes.slots // 2
     b.traffic(first - 2 * sizes.control, last)
     b.check(first - sizes.control, last)
+    # Every counter, once the traffic has ended
+    for port in range(sizes.ports):
+        for index in range(COUNTERS_PER_PORT):
+            b.read(REG_COUNTER + 64 * port + 4 * index, mask=0,
+                   cycle=(last + 2) * 8 if not (port or index) else 0,
+                   label="every counter" if not (port or index) else "")
     b.finish()

@@ -4,7 +4,7 @@
 
 from eo_ref_model import (ID_VALUE, REG_CAL_ACCESS, REG_CAL_STATUS, REG_CTRL,
                           REG_GRANT_LEAD, REG_ID, REG_PORT_CTRL, REG_PORT_STATUS,
-                          REG_TIMER, CAL_ACTIVE, GRANT_LEAD_RESET)
+                          REG_TIMER, CAL_ACTIVE, GRANT_LEAD_RESET, COUNTERS_PER_PORT, REG_COUNTER)
 
 SEED = 110
 SIZES = ("full",)
@@ -52,4 +52,10 @@ def build(b):
     last = first + sizes.slots // 2
     b.traffic(first - 2 * control, last)
     b.check(first - control, last)
+    # Every counter, once the traffic has ended
+    for port in range(sizes.ports):
+        for index in range(COUNTERS_PER_PORT):
+            b.read(REG_COUNTER + 64 * port + 4 * index, mask=0,
+                   cycle=(last + 2) * 8 if not (port or index) else 0,
+                   label="every counter" if not (port or index) else "")
     b.finish()

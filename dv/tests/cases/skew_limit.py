@@ -3,7 +3,7 @@
 # ----------------------------------------------------------------------------
 
 from eo_ref_model import (REG_INT_STATUS, REG_PORT_STATUS, SKEW_MAX, STATUS_SKEW_EARLY,
-                          STATUS_SKEW_LATE, STATUS_SYNC, INT_PORT_ALARM)
+                          STATUS_SKEW_LATE, STATUS_SYNC, INT_PORT_ALARM, COUNTERS_PER_PORT, REG_COUNTER)
 
 SEED = 103
 SIZES = ("full",)
@@ -66,4 +66,10 @@ def build(b):
     for port in (EARLIEST[0], LATEST[0], LATEST[-1]):
         b.read(REG_PORT_STATUS + 4 * port, mask=0xF, value=STATUS_SYNC)
     b.read(REG_INT_STATUS, mask=INT_PORT_ALARM, value=INT_PORT_ALARM)
+    # Every counter, once the traffic has ended
+    for port in range(sizes.ports):
+        for index in range(COUNTERS_PER_PORT):
+            b.read(REG_COUNTER + 64 * port + 4 * index, mask=0,
+                   cycle=(last + 2) * 8 if not (port or index) else 0,
+                   label="every counter" if not (port or index) else "")
     b.finish()
