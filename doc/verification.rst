@@ -552,7 +552,9 @@ Case                     Result  Reason
                                  after register writes pass
 ``reset_first_access``   Fail    A header beat presented in the cycle before
                                  PORT_RESET takes effect is not counted in
-                                 RX_GOOD (ports 8, 14 and 25)
+                                 RX_GOOD (ports 8, 14 and 25). The header beat
+                                 in the first cycle after the release of port
+                                 28 is accepted and counted as specified
 ``skew_limit``,          Pass    288 counter reads exact in each
 ``crc_delineation``,
 ``gap``, ``port_reset``,
