@@ -52,14 +52,14 @@ therefore writes every data row before its first switch.
 2.2 Build switches
 ------------------
 
-The credit scheduler is not built yet. Each unit that was added late is a
-switch at the top of the model, so the expectations change in one place when
-the unit is added. The switches are listed in the following table.
+Each unit that was added late is a switch at the top of the model, so the
+expectations change in one place when the unit is added. The switches are
+listed in the following table.
 
 =================== ======= ===================================================
 Switch              Value   Effect while clear
 =================== ======= ===================================================
-scheduler_built     False   No grant exists. Every free output sends idle, RV
+scheduler_built     True    No grant exists. Every free output sends idle, RV
                             and GR are clear, and port, count, credit and lead
                             of every transmit header are zero
 engine_built        True    ENGINE_STATUS, ENGINE_CYCLES and PERM_COUNT read
@@ -72,6 +72,21 @@ counters_built      True    Every COUNTER access is refused. While set, a
 
 With a switch set, the model refuses to write a case that needs the missing
 behaviour (best effort, an engine run, a counter value) rather than guess it.
+
+With the scheduler built, the model keeps the request baseline of every pair
+from the receive headers with RV set, and applies the best-effort resets
+from the register writes. A header update counts for departure slot d when
+its beat 0 reaches the pins by cycle T(d - 3), and a best-effort reset when
+it takes effect by cycle T(d - 3) + 4, which is the update timing of the
+credit scheduler for the grant slot d + G. A pair that has a baseline is
+refreshed with GR and the count of that baseline, because no grant exists
+outside a best-effort epoch, and a pair that waits sends neither GR nor a
+port or count. A slot whose baseline depends on where a reset falls inside
+its effect interval is marked ``any``. A header with a nonzero credit count
+stops the generator outside a best-effort epoch, because every credit would
+exceed the pool and raise the credit alarm. CTRL with ENABLE and BE_ENABLE
+both set also stops it outside a best-effort epoch, and either bit alone
+cannot lead to a grant.
 
 2.3 Undecided cycles
 --------------------

@@ -347,7 +347,7 @@ class CaseBuilder:
         epoch.cells.append(cell)
         return cell
 
-    def traffic(self, first, last, special=None):
+    def traffic(self, first, last, special=None, requests=False):
         """A TDM cell on every port for every data slot in first .. last."""
         sizes = self.sizes
         for slot_index in range(first, last + 1):
@@ -355,8 +355,21 @@ class CaseBuilder:
                 items = special(port, slot_index) if special else None
                 if items is None:
                     items = [] if sizes.is_control(slot_index % sizes.slots) else [{}]
+                    if requests and items:
+                        items = [self.request(port, slot_index)]
                 for item in items:
                     self.place(port, slot_index, item)
+
+    def request(self, port, slot_index):
+        """Request fields of a TDM cell, a count that only grows per pair.
+
+        Outputs are visited in a different order on every port, so the
+        baselines of one refresh port come in at different times.
+        """
+        ports = self.sizes.ports
+        output = (slot_index * (2 * port + 1) + port) % ports
+        count = (port * 997 + output * 61 + slot_index // 16) & 0x7FFF
+        return {"flags": model.FLAG_RV, "rport": output, "count": count}
 
     # ------------------------------------------------------------------------
     # Checks
@@ -510,7 +523,7 @@ def audit(stim_path, exp_path):
                 continue
             frame, slot = int(words[7]), int(words[8])
             flags = _number(words[5])
-            if flags != model.FLAG_CV | (model.FLAG_FS if slot == 0 else 0):
+            if flags & ~model.FLAG_GR != model.FLAG_CV | (model.FLAG_FS if slot == 0 else 0):
                 problems.append(f"flags: {line.strip()}")
             if words[3] != "data":
                 continue

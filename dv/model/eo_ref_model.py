@@ -20,7 +20,7 @@ import eo_schedule_model as schedule  # noqa: E402
 # Units that the element does not contain yet. Until they exist, the engine
 # registers read as an idle engine, the ring stays empty and no grant is sent.
 
-scheduler_built = False
+scheduler_built = True
 engine_built = True
 counters_built = True
 
@@ -290,6 +290,7 @@ class Epoch:
     junk: list = field(default_factory=list)
     ops: list = field(default_factory=list)
     windows: list = field(default_factory=list)
+    best_effort: bool = False
 
 
 @dataclass
@@ -668,6 +669,7 @@ class RegisterModel:
         self.enables = []
         self.switches = []
         self.status_clears = []
+        self.be_resets = []
 
     # ------------------------------------------------------------------------
     # Scheduler position
@@ -764,6 +766,8 @@ class RegisterModel:
             self.switches.pop()
         elif kind == "status_clear":
             self.status_clears.append((effect[1], effect[2], timing.effect))
+        elif kind == "be_reset":
+            self.be_resets.append((effect[1], timing.effect))
 
     def evaluate(self, state, op, timing):
         sizes = self.sizes
@@ -881,8 +885,10 @@ class RegisterModel:
         busy = state.phase != "idle"
 
         if name == "CTRL":
-            if data & CTRL_BE_ENABLE and build["scheduler_built"]:
-                raise ModelError("best effort with a credit scheduler is not modelled")
+            # Grants need ENABLE and BE_ENABLE together, so either alone is exact
+            if data & 3 == 3 and build["scheduler_built"] and not build["best_effort"]:
+                raise ModelError("best effort with ports enabled needs a best-effort "
+                                 "epoch")
             state.ctrl = data & 3
             return Outcome("ok", effects=[("enables", state.ctrl, state.port_ctrl)])
 
@@ -942,9 +948,11 @@ class RegisterModel:
 
         if name == "PORT_CTRL":
             state.port_ctrl[index] = data & 7
+            effects = [("enables", state.ctrl, state.port_ctrl)]
             if data & PORT_BE_RESET:
                 state.pool[index] = state.credit_init[index]
-            return Outcome("ok", effects=[("enables", state.ctrl, state.port_ctrl)])
+                effects.append(("be_reset", index))
+            return Outcome("ok", effects=effects)
 
         if name == "PORT_STATUS":
             return Outcome("ok", effects=[("status_clear", index, data & ALARM_BITS)])
@@ -1100,6 +1108,7 @@ class PortRun:
     accepted: int = 0
     dropped: int = 0
     crc_errors: int = 0
+    updates: list = field(default_factory=list)
 
 
 def build_beats(sizes, epoch, port, delay, cells, good_payload):
@@ -1224,6 +1233,9 @@ def receive(sizes, cells, beats, modes, frames, end_cycle):
             raise ModelError(f"delineation locked on a payload beat in cycle {cycle}")
         cell = cells[owner]
         run.accepted += 1
+        if cell.flags & (FLAG_RV | FLAG_CV):
+            run.updates.append((cycle, cell.flags & (FLAG_RV | FLAG_CV), cell.rport,
+                                cell.count, cell.credit))
         if cell.type not in (TYPE_TDM, TYPE_BE):
             if cell.type != TYPE_IDLE:
                 run.dropped += 1
@@ -1447,6 +1459,7 @@ class EpochModel:
         self.presence = []
         self.unknown = []
         self.runs = []
+        self.updates = []
         for port in range(sizes.ports):
             cells = [c for c in epoch.cells if c.port == port]
             self.port_cells.append(cells)
@@ -1472,6 +1485,10 @@ class EpochModel:
                     runs.append(receive(sizes, cells, beats, modes, self.frames,
                                         epoch.end_cycle))
             present, unknown = merge_runs(runs)
+            if any(run.updates != runs[0].updates for run in runs):
+                raise ModelError(f"port {port}: header updates depend on when its "
+                                 f"mode changes")
+            self.updates.append(runs[0].updates)
             self.presence.append(present)
             self.unknown.append(unknown)
             self.runs.append(runs)
@@ -1541,6 +1558,52 @@ class EpochModel:
             op.value = value & op.mask
 
     # ------------------------------------------------------------------------
+    # Request and credit baselines
+    # ------------------------------------------------------------------------
+    # Every event is placed at the cycle in which the scheduler can first use
+    # it: a header update six cycles after its beat 0 at the pins, a
+    # best-effort reset two cycles after its write takes effect. The state of
+    # departure slot d is the one taken with row d + G in cycle 6 of timer
+    # slot d - 3, whatever G is.
+
+    def baselines(self):
+        ports = self.sizes.ports
+        self.requests = [dict() for _ in range(ports)]
+        self.resets = [[] for _ in range(ports)]
+        for port in range(ports):
+            for cycle, flags, rport, count, credit in self.updates[port]:
+                if flags & FLAG_RV:
+                    self.requests[port].setdefault(rport & 0x1F, []).append(
+                        (cycle + 6, count & 0xFFFF))
+                if flags & FLAG_CV and self.build["scheduler_built"] \
+                        and not self.build["best_effort"] and credit & 0xFFFF:
+                    raise ModelError(f"port {port}: credit count {credit} in a "
+                                     f"header, the credit alarm is not modelled")
+        for port, (first, last) in self.registers.be_resets:
+            self.resets[port].append((first + 2, last + 2))
+
+    def refresh(self, port, output, cut):
+        """Grant count of a pair for the refresh, None while it waits, "?" unknown.
+
+        No grant exists outside best-effort epochs, so the grant count is the
+        request count that set the baseline.
+        """
+        updates = [u for u in self.requests[port].get(output, []) if u[0] <= cut]
+        since = -1
+        for first, last in self.resets[port]:
+            if first > cut:
+                continue
+            if last > cut and updates:
+                return "?"
+            if any(first - 1 <= u[0] <= last + 1 for u in updates):
+                return "?"
+            since = max(since, last)
+        for applied, count in updates:
+            if applied > since:
+                return count
+        return None
+
+    # ------------------------------------------------------------------------
     # Crossbar and transmit side
     # ------------------------------------------------------------------------
 
@@ -1563,10 +1626,7 @@ class EpochModel:
             slot = departure % sizes.slots
             frame = None
             flags = FLAG_CV | (FLAG_FS if slot == 0 else 0)
-            refresh_port = 0
-            if build["scheduler_built"]:
-                flags |= FLAG_GR
-                refresh_port = slot % sizes.ports
+            cut = (departure - SCHED_AHEAD) * SLOT_CYCLES + 6
             calendar = None
             for switch in switches:
                 if switch.first_slot <= source:
@@ -1601,14 +1661,25 @@ class EpochModel:
                     continue
                 if frame is None:
                     frame = self.frames.frame(departure)
-                # No grant exists, so the credit field and lead stay at zero
-                tail = f"{refresh_port} 0 0 0"
+
+                # Refresh of pair (port, d mod PORTS), no grant and no best-effort cell
+                count = self.refresh(port, slot % sizes.ports, cut) \
+                    if build["scheduler_built"] else None
+                if count == "?":
+                    records.append(Record(start, port, f"any {port} {start}", "any"))
+                    continue
+                if count is None:
+                    cell_flags = flags
+                    tail = "0 0 0 0"
+                else:
+                    cell_flags = flags | FLAG_GR
+                    tail = f"{slot % sizes.ports} {count} 0 0"
                 if cell is None:
-                    text = (f"tx {port} {start} idle {TYPE_IDLE} {flags} 0x000000 "
+                    text = (f"tx {port} {start} idle {TYPE_IDLE} {cell_flags} 0x000000 "
                             f"{frame} {slot} {tail} - - - -")
                     records.append(Record(start, port, text, "idle"))
                 else:
-                    text = (f"tx {port} {start} data {TYPE_TDM} {flags} "
+                    text = (f"tx {port} {start} data {TYPE_TDM} {cell_flags} "
                             f"{cell.tag:#08x} {frame} {slot} {tail} {cell.port} "
                             f"{cell.frame} {cell.slot} {cell.tag:#08x}")
                     records.append(Record(start, port, text, "data"))
@@ -1633,13 +1704,10 @@ class EpochModel:
     # ------------------------------------------------------------------------
 
     def run(self):
-        if self.build["scheduler_built"]:
-            for cell in self.epoch.cells:
-                if cell.flags & (FLAG_RV | FLAG_CV):
-                    raise ModelError("request and credit updates are not modelled")
         self.drive()
         receive_modes, transmit_modes = self.port_modes()
         self.receive_all(receive_modes)
+        self.baselines()
         self.resolve()
         records, counts = self.transmit(transmit_modes)
         for op in self.epoch.ops:
@@ -1654,7 +1722,8 @@ def run_scenario(scenario, build=None):
         build = {"scheduler_built": scheduler_built,
                  "engine_built": engine_built,
                  "counters_built": counters_built}
-    return [EpochModel(scenario.sizes, epoch, build).run()
+    return [EpochModel(scenario.sizes, epoch,
+                       dict(build, best_effort=epoch.best_effort)).run()
             for epoch in scenario.epochs]
 
 # ============================================================================

@@ -23,6 +23,6 @@ def build(b):
 
     first = plan.first_slot
     last = first + 2 * sizes.slots - 1
-    b.traffic(first - 2 * sizes.control, last)
+    b.traffic(first - 2 * sizes.control, last, requests=True)
     b.check(first - sizes.control, last)
     b.finish()

@@ -2,7 +2,8 @@
 # credit_pool.py : credit pool set by CREDIT_INIT and best-effort reset
 # ----------------------------------------------------------------------------
 
-from eo_ref_model import PORT_BE_RESET, REG_CREDIT_INIT, REG_CREDIT_POOL, REG_PORT_CTRL
+from eo_ref_model import (PORT_BE_RESET, PORT_RX_EN, PORT_TX_EN, REG_CREDIT_INIT,
+                          REG_CREDIT_POOL, REG_PORT_CTRL)
 
 SEED = 112
 SIZES = ("full",)
@@ -27,6 +28,11 @@ def build(b):
     plan = b.switch()
     first = plan.first_slot
     last = first + sizes.slots // 8
-    b.traffic(min(sync, first - 2 * sizes.control), last)
+    b.traffic(min(sync, first - 2 * sizes.control), last, requests=True)
     b.check(first - sizes.control, last)
+
+    # Re-baseline of input 2 under request traffic
+    b.write(REG_PORT_CTRL + 8, PORT_RX_EN | PORT_TX_EN | PORT_BE_RESET,
+            cycle=(first + 40) * 8 + 5, exact=True, label="best-effort reset of port 2")
+    b.read(REG_CREDIT_POOL + 8, value=0)
     b.finish()
