@@ -343,7 +343,8 @@ class CaseBuilder:
                           flags=item.get("flags", 0), tag=tag,
                           frame=self.frame_number(slot_index), slot=slot,
                           rport=item.get("rport", 0), count=item.get("count", 0),
-                          credit=item.get("credit", 0), err=err)
+                          credit=item.get("credit", 0), err=err,
+                          best_effort=item.get("best_effort", False))
         epoch.cells.append(cell)
         return cell
 
@@ -370,6 +371,75 @@ class CaseBuilder:
         output = (slot_index * (2 * port + 1) + port) % ports
         count = (port * 997 + output * 61 + slot_index // 16) & 0x7FFF
         return {"flags": model.FLAG_RV, "rport": output, "count": count}
+
+    # ------------------------------------------------------------------------
+    # Best-effort line cards
+    # ------------------------------------------------------------------------
+
+    def best_effort(self, credit_init):
+        """Mark the epoch as closed loop, with the pool size of every output."""
+        self.epoch.best_effort = True
+        self.epoch.records.append("best_effort")
+        for port, size in enumerate(credit_init):
+            self.epoch.records.append(f"pool {port} {size}")
+
+    def queue(self, port, output, cycle, count):
+        self.epoch.records.append(f"voq {port} {output} {cycle} {count}")
+
+    def tx_error(self, port, cycle):
+        """The line card takes the next grant-carrying TX cell as corrupted."""
+        self.epoch.records.append(f"txerr {port} {cycle}")
+
+    def overrun(self, port, first, last):
+        """The line card reports past the request limit between these cycles."""
+        self.epoch.records.append(f"overrun {port} {first} {last}")
+
+    def quiet(self, cycle):
+        self.epoch.quiet = cycle
+        self.epoch.records.append(f"quiet {cycle}")
+
+    def be_traffic(self, first, last, rows, errors=None):
+        """TDM cells in reserved input slots and best-effort slots elsewhere.
+
+        rows(slot_index) gives the calendar row in force, or None. A best-effort
+        slot is sent as a best-effort cell when the line card holds a grant for
+        it and as an idle cell otherwise.
+        """
+        sizes = self.sizes
+        for slot_index in range(first, last + 1):
+            if sizes.is_control(slot_index % sizes.slots):
+                continue
+            row = rows(slot_index)
+            busy = set() if row is None else {int(e) & 0x1F for e in row if int(e) & 0x80}
+            for port in range(sizes.ports):
+                if port in busy:
+                    self.place(port, slot_index, {})
+                    continue
+                item = {"type": model.TYPE_IDLE, "best_effort": True}
+                if errors and (port, slot_index) in errors:
+                    item["err"] = errors[(port, slot_index)]
+                self.place(port, slot_index, item)
+
+    def measure(self, first_source, last_source, rows, label="target4"):
+        """Best-effort fill over source slots, against the pairs a matching can fill.
+
+        In every data slot at most min(free inputs, free outputs) free pairs
+        can carry a cell, because each input and output takes one.
+        """
+        sizes = self.sizes
+        capacity = 0
+        for slot_index in range(first_source, last_source + 1):
+            if sizes.is_control(slot_index % sizes.slots):
+                continue
+            row = rows(slot_index)
+            used = {int(e) & 0x1F for e in row if int(e) & 0x80}
+            free_outputs = sum(1 for e in row if not int(e) & 0x80)
+            capacity += min(sizes.ports - len(used), free_outputs)
+        delay = model.XBAR_DELAY_SLOTS
+        first = (first_source + delay) * model.SLOT_CYCLES
+        last = (last_source + delay) * model.SLOT_CYCLES + model.SLOT_CYCLES - 1
+        self.epoch.records.append(f"measure {label} {first} {last} {capacity}")
+        return capacity
 
     # ------------------------------------------------------------------------
     # Checks
@@ -407,7 +477,7 @@ def _read_stim(stim_path):
                 epochs.append({"links": {}, "cells": {}, "beats": {}, "apb": []})
             elif words[0] == "link":
                 epochs[-1]["links"][int(words[1])] = int(words[2])
-            elif words[0] in ("cell", "junk"):
+            elif words[0] in ("cell", "junk", "becell"):
                 epochs[-1].setdefault("lines", []).append(words)
             elif words[0] == "apb":
                 epochs[-1]["apb"].append(words)
@@ -475,6 +545,10 @@ def audit(stim_path, exp_path):
             used = epoch["beats"].setdefault(port, set())
             if words[0] == "junk":
                 pins = list(range(cycle + delay, cycle + delay + int(words[3])))
+            elif words[0] == "becell":
+                gap = int(words[5][3:]) if words[5].startswith("gap") else 0
+                pins = [cycle + delay + b + (1 if gap and b >= gap else 0)
+                        for b in range(sizes.beats)]
             else:
                 err = words[11]
                 gap = int(err[3:]) if err.startswith("gap") else 0
@@ -522,8 +596,13 @@ def audit(stim_path, exp_path):
             if words[0] != "tx":
                 continue
             frame, slot = int(words[7]), int(words[8])
-            flags = _number(words[5])
-            if flags & ~model.FLAG_GR != model.FLAG_CV | (model.FLAG_FS if slot == 0 else 0):
+            if "/" in words[5]:
+                flags, known = (_number(w) for w in words[5].split("/"))
+                expected = model.FLAG_FS if slot == 0 else 0
+                if flags != expected & known:
+                    problems.append(f"flags: {line.strip()}")
+            elif _number(words[5]) & ~model.FLAG_GR \
+                    != model.FLAG_CV | (model.FLAG_FS if slot == 0 else 0):
                 problems.append(f"flags: {line.strip()}")
             if words[3] != "data":
                 continue
@@ -597,13 +676,14 @@ def generate(name, size, out):
     if data == 0:
         problems.append("no reserved data cell is checked")
 
-    counts = {k: sum(r.counts[k] for r in results) for k in ("data", "idle", "off", "any")}
+    counts = {k: sum(r.counts[k] for r in results)
+              for k in ("data", "idle", "off", "any", "be")}
     ops = [op for e in scenario.epochs for op in e.ops if isinstance(op, model.Access)]
     errors = sum(op.resp == "err" for op in ops)
     cycles = sum(e.end_cycle for e in scenario.epochs)
     print(f"{name} ({size}): {cycles} cycles, {len(ops)} accesses ({errors} err), "
           f"data {counts['data']} idle {counts['idle']} off {counts['off']} "
-          f"any {counts['any']}")
+          f"any {counts['any']} be {counts['be']}")
     for result in results:
         for note in result.notes:
             print(f"  note: {note}")

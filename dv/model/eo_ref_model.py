@@ -243,6 +243,7 @@ class Cell:
     count: int = 0
     credit: int = 0
     err: str = "none"
+    best_effort: bool = False
 
     @property
     def gap_beat(self):
@@ -291,6 +292,8 @@ class Epoch:
     ops: list = field(default_factory=list)
     windows: list = field(default_factory=list)
     best_effort: bool = False
+    quiet: int = None
+    records: list = field(default_factory=list)
 
 
 @dataclass
@@ -558,6 +561,7 @@ class Control:
         self.port_ctrl = [0] * sizes.ports
         self.credit_init = [0] * sizes.ports
         self.pool = [0] * sizes.ports
+        self.grants_until = -1
         self.demand = {}
         self.frame_offset = 0
         self.events = []
@@ -617,7 +621,8 @@ class Control:
                 self.phase, tuple(self.port_ctrl), self.frame_offset,
                 self.banks[0].tobytes(), self.banks[1].tobytes(),
                 self.engine_busy, self.engine_end, self.engine_status,
-                self.engine_known, self.perm_count, self.engine_cycles_known)
+                self.engine_known, self.perm_count, self.engine_cycles_known,
+                self.grants_until)
 
 
 @dataclass
@@ -680,6 +685,12 @@ class RegisterModel:
         timer = (cycle // SLOT_CYCLES + state.frame_offset * sizes.slots) \
             % sizes.positions
         return (timer + state.grant_lead + SCHED_AHEAD) % sizes.positions
+
+    def ring_may_hold(self, state, timing):
+        """Whether a grant can still be in the ring inside the decide interval."""
+        if state.grants_until < timing.decide[0]:
+            return False
+        raise ModelError("access decided while the ring may still hold a grant")
 
     def arm_in_time(self, state, cycle):
         sizes = self.sizes
@@ -815,8 +826,10 @@ class RegisterModel:
         if name == "GRANT_LEAD":
             return Outcome("ok", state.grant_lead)
         if name == "STATUS":
-            # No grant is ever issued, so the ring reads empty
-            return Outcome("ok", 1 | state.engine_busy << 1)
+            first, last = timing.decide
+            if state.grants_until < first:
+                return Outcome("ok", 1 | state.engine_busy << 1)
+            return Outcome("ok", state.engine_busy << 1, known=~1 & 0xFFFFFFFF)
         if name == "TIMER":
             return self.read_timer(state, timing)
         if name == "SWITCH_FRAME":
@@ -856,7 +869,15 @@ class RegisterModel:
         if name == "CREDIT_INIT":
             return Outcome("ok", state.credit_init[index])
         if name == "CREDIT_POOL":
-            return Outcome("ok", state.pool[index])
+            if not self.build["best_effort"]:
+                return Outcome("ok", state.pool[index])
+            # Every credit is back once the case is quiet and the ring empty
+            quiet = self.build["quiet"]
+            if quiet is not None and timing.sample[0] >= quiet \
+                    and state.grants_until < timing.decide[0]:
+                return Outcome("ok", state.credit_init[index],
+                               notes=["pool from credit conservation"])
+            return Outcome("ok", 0, known=0)
         if name == "DEMAND":
             return Outcome("ok", state.demand.get(index, 0))
         raise ModelError(f"read of {name} not modelled")
@@ -889,13 +910,19 @@ class RegisterModel:
             if data & 3 == 3 and build["scheduler_built"] and not build["best_effort"]:
                 raise ModelError("best effort with ports enabled needs a best-effort "
                                  "epoch")
+            if data & 3 == 3:
+                state.grants_until = 1 << 62
+            elif state.ctrl == 3:
+                empty = (state.grant_lead + 6 + 2) * SLOT_CYCLES
+                state.grants_until = timing.effect[1] + empty
             state.ctrl = data & 3
             return Outcome("ok", effects=[("enables", state.ctrl, state.port_ctrl)])
 
         if name == "GRANT_LEAD":
             lead = data & 0x3F
             if lead < GRANT_LEAD_MIN or lead > GRANT_LEAD_MAX \
-                    or state.ctrl & CTRL_BE_ENABLE or busy:
+                    or state.ctrl & CTRL_BE_ENABLE or busy \
+                    or self.ring_may_hold(state, timing):
                 return Outcome("err")
             state.grant_lead = lead
             return Outcome("ok")
@@ -958,7 +985,7 @@ class RegisterModel:
             return Outcome("ok", effects=[("status_clear", index, data & ALARM_BITS)])
 
         if name == "CREDIT_INIT":
-            if state.ctrl & CTRL_BE_ENABLE:
+            if state.ctrl & CTRL_BE_ENABLE or self.ring_may_hold(state, timing):
                 return Outcome("err")
             state.credit_init[index] = data & 0xFFFF
             state.pool[index] = data & 0xFFFF
@@ -1539,6 +1566,9 @@ class EpochModel:
                         value |= bit
                     elif len(seen) > 1:
                         known &= ~bit
+                # A best-effort reset can leave credits in flight that overflow
+                if self.build["best_effort"]:
+                    known &= ~STATUS_CREDIT
             else:
                 clear_count = len(self.registers.status_clears)
                 certain = False
@@ -1550,7 +1580,7 @@ class EpochModel:
                         possible |= True in bits[bit]
                 if certain:
                     value |= INT_PORT_ALARM
-                elif possible:
+                elif possible or self.build["best_effort"]:
                     known &= ~INT_PORT_ALARM
             if op.mask & ~known & 0xFFFFFFFF:
                 raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: bits "
@@ -1571,6 +1601,8 @@ class EpochModel:
         self.requests = [dict() for _ in range(ports)]
         self.resets = [[] for _ in range(ports)]
         for port in range(ports):
+            if self.build["best_effort"]:
+                continue
             for cycle, flags, rport, count, credit in self.updates[port]:
                 if flags & FLAG_RV:
                     self.requests[port].setdefault(rport & 0x1F, []).append(
@@ -1613,7 +1645,7 @@ class EpochModel:
         epoch = self.epoch
         switches = sorted(self.registers.switches, key=lambda s: s.first_slot)
         records = []
-        counts = {"data": 0, "idle": 0, "off": 0, "any": 0}
+        counts = {"data": 0, "idle": 0, "off": 0, "any": 0, "be": 0}
         windows = sorted(epoch.windows)
         for first, last in windows:
             if last + SLOT_CYCLES > epoch.end_cycle:
@@ -1661,6 +1693,21 @@ class EpochModel:
                     continue
                 if frame is None:
                     frame = self.frames.frame(departure)
+
+                # Free outputs and every grant field go to the best-effort scoreboard
+                if build["best_effort"]:
+                    if calendar is None or sizes.is_control(row) \
+                            or not int(calendar[row, port]) & 0x80:
+                        records.append(Record(start, port, f"be {port} {start}", "be"))
+                        continue
+                    kind = "idle" if cell is None else "data"
+                    head = (f"tx {port} {start} {kind} {TYPE_TDM if cell else TYPE_IDLE} "
+                            f"{flags & FLAG_FS}/{FLAG_FS} "
+                            f"{cell.tag if cell else 0:#08x} {frame} {slot} - - - -")
+                    origin = (f"{cell.port} {cell.frame} {cell.slot} {cell.tag:#08x}"
+                              if cell else "- - - -")
+                    records.append(Record(start, port, f"{head} {origin}", kind))
+                    continue
 
                 # Refresh of pair (port, d mod PORTS), no grant and no best-effort cell
                 count = self.refresh(port, slot % sizes.ports, cut) \
@@ -1723,7 +1770,8 @@ def run_scenario(scenario, build=None):
                  "engine_built": engine_built,
                  "counters_built": counters_built}
     return [EpochModel(scenario.sizes, epoch,
-                       dict(build, best_effort=epoch.best_effort)).run()
+                       dict(build, best_effort=epoch.best_effort,
+                            quiet=epoch.quiet)).run()
             for epoch in scenario.epochs]
 
 # ============================================================================
@@ -1742,6 +1790,7 @@ def write_stim(path, scenario):
         lines.append(f"epoch {epoch.reset_cycles} {epoch.end_cycle}")
         for port in range(sizes.ports):
             lines.append(f"link {port} {epoch.links.get(port, 0)}")
+        lines.extend(epoch.records)
         for op in epoch.ops:
             if isinstance(op, IrqWait):
                 if op.label:
@@ -1759,6 +1808,10 @@ def write_stim(path, scenario):
                     f"{mask:#010x} {op.resp}")
             lines.append(text + (" exact" if op.exact else ""))
         for cell in sorted(epoch.cells, key=lambda c: (c.cycle, c.port)):
+            if cell.best_effort:
+                lines.append(f"becell {cell.port} {cell.cycle} {cell.frame} {cell.slot} "
+                             f"{cell.err}")
+                continue
             lines.append(f"cell {cell.port} {cell.cycle} {cell.type} {cell.flags} "
                          f"{cell.tag:#08x} {cell.frame} {cell.slot} {cell.rport} "
                          f"{cell.count} {cell.credit} {cell.err}")
