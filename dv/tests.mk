@@ -8,7 +8,8 @@
 
 TB_DIR        := dv/tb
 TB_SOURCES    := $(TB_DIR)/eo_tb_pkg.sv $(TB_DIR)/eo_tb_top.sv
-TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv
+TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv \
+                 $(TB_DIR)/eo_be_line_card.sv $(TB_DIR)/eo_be_scoreboard.sv
 TB_RTL_LIST   ?= rtl/eo_top.f
 TB_RTL_FILES  := $(filter %.sv %.v,$(shell cat $(TB_RTL_LIST) 2>/dev/null))
 TB_CHECKERS   ?=

@@ -35,11 +35,14 @@ class eo_line_card;
     burst.start    = cycle + delay;
     burst.beats    = beats;
     burst.length   = beats;
-    burst.gap_beat = -1;
-    burst.junk     = 0;
-    burst.seed     = payload_seed(port, fields.frame, fields.slot, fields.tag);
-    burst.header   = pack_header(fields);
-    burst.line     = line;
+    burst.gap_beat    = -1;
+    burst.junk        = 0;
+    burst.best_effort = 0;
+    burst.bad_crc     = error_kind == "crc";
+    burst.slot_index  = -1;
+    burst.seed        = payload_seed(port, fields.frame, fields.slot, fields.tag);
+    burst.header      = pack_header(fields);
+    burst.line        = line;
 
     if (error_kind == "crc") begin
       burst.header[15:0] = ~burst.header[15:0];
@@ -63,13 +66,22 @@ class eo_line_card;
     burst.start    = cycle + delay;
     burst.beats    = count;
     burst.length   = count;
-    burst.gap_beat = -1;
-    burst.junk     = 1;
-    burst.seed     = seed;
+    burst.gap_beat    = -1;
+    burst.junk        = 1;
+    burst.best_effort = 0;
+    burst.bad_crc     = 1;
+    burst.slot_index  = -1;
+    burst.seed        = seed;
     burst.header   = '0;
     burst.line     = line;
     insert(burst);
   endfunction
+
+  // Header fields filled when beat 0 leaves, for closed-loop line cards
+  // verilator lint_off UNUSEDSIGNAL
+  virtual function void prepare(int cycle);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function void insert(burst_t burst);
     if (bursts.exists(burst.start)) begin
@@ -124,6 +136,8 @@ class eo_line_card;
       if (offset == current.gap_beat) return;
       if (offset > current.gap_beat) beat = offset - 1;
     end
+
+    if (offset == 0 && !current.junk) prepare(cycle);
 
     valid = 1;
     if (current.junk) data = junk_beat(current.seed, beat);

@@ -45,6 +45,9 @@ package eo_tb_pkg;
     int          beats;
     int          gap_beat;
     bit          junk;
+    bit          best_effort;
+    bit          bad_crc;
+    int          slot_index;
     header_t     header;
     int unsigned seed;
     int          line;
@@ -74,7 +77,8 @@ package eo_tb_pkg;
     EXPECT_DATA,
     EXPECT_IDLE,
     EXPECT_OFF,
-    EXPECT_ANY
+    EXPECT_ANY,
+    EXPECT_BE
   } expect_kind_e;
 
   typedef struct {
@@ -83,6 +87,7 @@ package eo_tb_pkg;
     int           cycle;
     bit           reserved;
     header_t      header;
+    header_t      header_mask;
     int unsigned  seed;
     int unsigned  source_port;
     int unsigned  source_frame;
@@ -102,6 +107,7 @@ package eo_tb_pkg;
   // Line-card record kept until the epoch's link delays are known
   typedef struct {
     bit             junk;
+    bit             best_effort;
     int             port;
     int             cycle;
     header_fields_t fields;
@@ -111,9 +117,45 @@ package eo_tb_pkg;
     int             line;
   } stim_cell_t;
 
+  // Closed-loop records of a best-effort epoch
+  typedef struct {
+    int port;
+    int output_port;
+    int cycle;
+    int count;
+  } be_queue_t;
+
+  // A best-effort cell sent by a line card, due at the transmit pins
+  typedef struct {
+    int          output_port;
+    int          cycle;
+    int unsigned source_port;
+    int unsigned source_frame;
+    int unsigned source_slot;
+    int unsigned tag;
+    int unsigned seed;
+  } be_departure_t;
+
+  typedef struct {
+    string label;
+    int    first;
+    int    last;
+    int    capacity;
+  } be_measure_t;
+
   class eo_epoch;
-    int         reset_cycles;
-    int         end_cycle;
+    int          reset_cycles;
+    int          end_cycle;
+    // verilator lint_off UNUSEDSIGNAL
+    bit          best_effort;
+    int          pool[int];
+    be_queue_t   queues[$];
+    window_t     tx_errors[int];
+    window_t     overruns[int];
+    be_measure_t measures[$];
+    window_t     be_resets[$];
+    int          quiet;
+    // verilator lint_on UNUSEDSIGNAL
     int         delay[int];
     stim_cell_t cells[$];
     apb_op_t    operations[$];
@@ -123,6 +165,8 @@ package eo_tb_pkg;
     function new(int reset_length, int last_cycle);
       reset_cycles = reset_length;
       end_cycle    = last_cycle;
+      best_effort  = 0;
+      quiet        = -1;
     endfunction
 
     function int cycles();
@@ -229,6 +273,23 @@ package eo_tb_pkg;
     header[15:0]    = header_crc(header);
     return header;
   endfunction
+
+  // Header bits a best-effort epoch checks at reserved outputs: type, FS, tag, frame, slot
+  localparam header_t BE_HEADER_MASK = {8'hF8, 56'hFF_FFFF_FFFF_FFFF, 64'h0};
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic void unpack_header(header_t header, output header_fields_t fields);
+    fields.cell_type = 32'(header[127:124]);
+    fields.flags     = 32'(header[123:120]);
+    fields.tag       = 32'(header[119:96]);
+    fields.frame     = 32'(header[95:80]);
+    fields.slot      = 32'(header[79:64]);
+    fields.port      = 32'(header[63:56]);
+    fields.count     = 32'(header[55:40]);
+    fields.credit    = 32'(header[39:24]);
+    fields.lead      = 32'(header[23:16]);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic string header_difference(header_t seen, header_t expected);
     string names[10];
@@ -367,5 +428,7 @@ package eo_tb_pkg;
   `include "eo_line_card.sv"
   `include "eo_apb_driver.sv"
   `include "eo_tx_checker.sv"
+  `include "eo_be_line_card.sv"
+  `include "eo_be_scoreboard.sv"
 
 endpackage

@@ -164,6 +164,7 @@ module eo_tb_top #(
           stim_cell_t card_record;
           need_tokens(tokens, 12, "stim", line);
           card_record.junk             = 0;
+          card_record.best_effort      = 0;
           card_record.port             = port_number(tokens[1], "stim", line);
           card_record.cycle            = int'(number(tokens[2], "stim", line));
           card_record.fields.cell_type = int'(number(tokens[3], "stim", line));
@@ -182,9 +183,80 @@ module eo_tb_top #(
           epoch.cells.push_back(card_record);
         end
 
+        "becell": begin
+          stim_cell_t card_record;
+          need_tokens(tokens, 6, "stim", line);
+          card_record.junk         = 0;
+          card_record.best_effort  = 1;
+          card_record.port         = port_number(tokens[1], "stim", line);
+          card_record.cycle        = int'(number(tokens[2], "stim", line));
+          card_record.fields       = '{default: 0};
+          card_record.fields.frame = int'(number(tokens[3], "stim", line));
+          card_record.fields.slot  = int'(number(tokens[4], "stim", line));
+          card_record.error_kind   = tokens[5];
+          card_record.count        = BEATS;
+          card_record.seed         = 0;
+          card_record.line         = line;
+          epoch.cells.push_back(card_record);
+        end
+
+        "best_effort": begin
+          need_tokens(tokens, 1, "stim", line);
+          epoch.best_effort = 1;
+        end
+
+        "pool": begin
+          need_tokens(tokens, 3, "stim", line);
+          epoch.pool[port_number(tokens[1], "stim", line)] = int'(number(tokens[2], "stim", line));
+        end
+
+        "voq": begin
+          be_queue_t entry;
+          need_tokens(tokens, 5, "stim", line);
+          entry.port   = port_number(tokens[1], "stim", line);
+          entry.output_port = port_number(tokens[2], "stim", line);
+          entry.cycle  = int'(number(tokens[3], "stim", line));
+          entry.count  = int'(number(tokens[4], "stim", line));
+          epoch.queues.push_back(entry);
+        end
+
+        "txerr", "bereset": begin
+          need_tokens(tokens, 3, "stim", line);
+          if (tokens[0] == "txerr") begin
+            epoch.tx_errors[port_number(tokens[1], "stim", line)] =
+                '{first: int'(number(tokens[2], "stim", line)), last: -1};
+          end else begin
+            epoch.be_resets.push_back('{first: port_number(tokens[1], "stim", line),
+                                        last: int'(number(tokens[2], "stim", line))});
+          end
+        end
+
+        "overrun": begin
+          need_tokens(tokens, 4, "stim", line);
+          epoch.overruns[port_number(tokens[1], "stim", line)] =
+              '{first: int'(number(tokens[2], "stim", line)),
+                last: int'(number(tokens[3], "stim", line))};
+        end
+
+        "quiet": begin
+          need_tokens(tokens, 2, "stim", line);
+          epoch.quiet = int'(number(tokens[1], "stim", line));
+        end
+
+        "measure": begin
+          be_measure_t measure;
+          need_tokens(tokens, 5, "stim", line);
+          measure.label    = tokens[1];
+          measure.first    = int'(number(tokens[2], "stim", line));
+          measure.last     = int'(number(tokens[3], "stim", line));
+          measure.capacity = int'(number(tokens[4], "stim", line));
+          epoch.measures.push_back(measure);
+        end
+
         "junk": begin
           stim_cell_t card_record;
           need_tokens(tokens, 5, "stim", line);
+          card_record.best_effort = 0;
           card_record.junk       = 1;
           card_record.port       = port_number(tokens[1], "stim", line);
           card_record.cycle      = int'(number(tokens[2], "stim", line));
@@ -289,14 +361,25 @@ module eo_tb_top #(
           record.port      = port_number(tokens[1], "exp", line);
           record.cycle     = int'(number(tokens[2], "exp", line));
           fields.cell_type = int'(number(tokens[4], "exp", line));
-          fields.flags     = int'(number(tokens[5], "exp", line));
+          if (tokens[9] != "-") fields.flags = int'(number(tokens[5], "exp", line));
           fields.tag       = int'(number(tokens[6], "exp", line));
           fields.frame     = int'(number(tokens[7], "exp", line));
           fields.slot      = int'(number(tokens[8], "exp", line));
-          fields.port      = int'(number(tokens[9], "exp", line));
-          fields.count     = int'(number(tokens[10], "exp", line));
-          fields.credit    = int'(number(tokens[11], "exp", line));
-          fields.lead      = int'(number(tokens[12], "exp", line));
+          // Grant fields written as - and flags as VALUE/MASK belong to the scoreboard
+          record.header_mask = '1;
+          if (tokens[9] == "-") begin
+            record.header_mask = BE_HEADER_MASK;
+            fields.flags       = int'(number(split_mask(tokens[5], "exp", line), "exp", line));
+            fields.port        = 0;
+            fields.count       = 0;
+            fields.credit      = 0;
+            fields.lead        = 0;
+          end else begin
+            fields.port   = int'(number(tokens[9], "exp", line));
+            fields.count  = int'(number(tokens[10], "exp", line));
+            fields.credit = int'(number(tokens[11], "exp", line));
+            fields.lead   = int'(number(tokens[12], "exp", line));
+          end
           record.header    = pack_header(fields);
           record.reserved  = record.kind == EXPECT_DATA && fields.cell_type == 1;
           record.line      = line;
@@ -317,10 +400,12 @@ module eo_tb_top #(
           add_record(epoch, record, line);
         end
 
-        "off", "any": begin
+        "off", "any", "be": begin
           expect_t record;
           need_tokens(tokens, 3, "exp", line);
-          record.kind         = tokens[0] == "off" ? EXPECT_OFF : EXPECT_ANY;
+          record.kind         = tokens[0] == "off" ? EXPECT_OFF :
+                                tokens[0] == "be" ? EXPECT_BE : EXPECT_ANY;
+          record.header_mask  = '1;
           record.port         = port_number(tokens[1], "exp", line);
           record.cycle        = int'(number(tokens[2], "exp", line));
           record.reserved     = 0;
@@ -345,6 +430,17 @@ module eo_tb_top #(
     end
   endfunction
 
+  function automatic string split_mask(string token, string file, int line);
+    for (int i = 0; i < token.len(); i++) begin
+      if (token[i] == "/") begin
+        if (token.substr(i + 1, token.len() - 1) != "8") reject(file, line, {"flag mask ", token});
+        return token.substr(0, i - 1);
+      end
+    end
+    reject(file, line, {"flags without a mask ", token});
+    return "";
+  endfunction
+
   function automatic void add_record(eo_epoch epoch, expect_t record, int line);
     if (record.cycle % CYCLES_PER_SLOT != 0) begin
       reject("exp", line, $sformatf("cycle %0d is not a slot start", record.cycle));
@@ -356,24 +452,33 @@ module eo_tb_top #(
   // Components
   // ==========================================================================
 
-  eo_line_card  line_cards[PORTS];
-  eo_apb_driver apb_driver;
-  eo_tx_checker tx_checker;
+  eo_be_line_card  line_cards[PORTS];
+  eo_apb_driver    apb_driver;
+  eo_tx_checker    tx_checker;
+  eo_be_scoreboard be_board;
 
   function automatic void load_epoch(eo_epoch epoch);
     foreach (line_cards[p]) begin
       line_cards[p].flush();
-      line_cards[p].delay = epoch.delay.exists(p) ? epoch.delay[p] : 0;
+      line_cards[p].reset_state();
+      line_cards[p].enabled = epoch.best_effort;
+      line_cards[p].delay   = epoch.delay.exists(p) ? epoch.delay[p] : 0;
+      if (epoch.tx_errors.exists(p)) line_cards[p].arm_tx_error(epoch.tx_errors[p]);
+      if (epoch.overruns.exists(p)) line_cards[p].overrun = epoch.overruns[p];
     end
+    foreach (epoch.queues[q]) line_cards[epoch.queues[q].port].add_queue(epoch.queues[q]);
 
     tx_checker.start_epoch(epoch.records, epoch.windows);
+    be_board.start_epoch(epoch);
     foreach (epoch.cells[i]) begin
       stim_cell_t  sent;
-      eo_line_card card;
+      eo_be_line_card card;
       sent = epoch.cells[i];
       card = line_cards[sent.port];
       if (sent.cycle >= epoch.end_cycle) continue;
-      if (sent.junk) begin
+      if (sent.best_effort) begin
+        card.add_slot(sent.cycle, sent.fields.frame, sent.fields.slot, sent.error_kind, sent.line);
+      end else if (sent.junk) begin
         card.add_junk(sent.cycle, sent.count, sent.seed, sent.line);
       end else begin
         card.add_cell(sent.cycle, sent.fields, sent.error_kind, sent.line);
@@ -458,12 +563,19 @@ module eo_tb_top #(
       for (int p = 0; p < PORTS; p++) begin
         tx_checker.check_zero_data(cycle, p, tx_valid[p], tx_data[p]);
         tx_checker.step(cycle, p, tx_valid[p], tx_data[p]);
+        be_board.step(cycle, p, tx_valid[p], tx_data[p]);
       end
+      foreach (epoch.be_resets[r]) begin
+        if (epoch.be_resets[r].last == cycle) be_board.best_effort_reset(epoch.be_resets[r].first);
+      end
+      be_board.check_quiet(cycle);
       apb_driver.step(cycle, pready, prdata, pslverr, irq, bus);
       drive_apb(bus);
       drive_lanes();
+      be_board.collect(cycle);
     end
     tx_checker.finish_epoch(epoch.end_cycle);
+    be_board.finish_epoch(epoch.end_cycle);
     apb_driver.finish(epoch.end_cycle);
   endtask
 
@@ -509,9 +621,11 @@ module eo_tb_top #(
     read_stim(stim_path);
     read_expect(expect_path);
 
-    foreach (line_cards[p]) line_cards[p] = new(p, BEATS);
+    foreach (line_cards[p]) line_cards[p] = new(p, BEATS, PORTS, SLOTS);
     apb_driver = new($test$plusargs("apb_trace"));
     tx_checker = new(PORTS, BEATS, SLOTS);
+    be_board   = new(PORTS, BEATS, SLOTS, tx_checker);
+    foreach (line_cards[p]) be_board.cards[p] = line_cards[p];
 
     total_cycles = IDLE_MARGIN;
     foreach (epochs[e]) total_cycles += epochs[e].cycles();

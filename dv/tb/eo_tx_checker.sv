@@ -78,6 +78,15 @@ class eo_tx_checker;
     end
   endfunction
 
+  function bit kind_at(int port, int cycle, output expect_kind_e kind);
+    longint key;
+    key  = slot_key(port, cycle);
+    kind = EXPECT_ANY;
+    if (!record_at.exists(key)) return 0;
+    kind = records[record_at[key]].kind;
+    return 1;
+  endfunction
+
   function void add_arrival(source_key_t key, int arrival);
     arrivals[key].push_back(arrival);
   endfunction
@@ -173,13 +182,19 @@ class eo_tx_checker;
                                              data[BEAT_W-HEADER_W+15-:16], crc));
         return;
       end
-      difference = header_difference(data[BEAT_W-1-:HEADER_W], record.header);
+      if (record.kind == EXPECT_BE) return;
+      difference = header_difference(data[BEAT_W-1-:HEADER_W] & record.header_mask,
+                                     record.header & record.header_mask);
       if (difference != "") begin
         record_error(index, cycle, difference);
         return;
       end
     end
+    if (record.kind == EXPECT_BE) return;
     expected = cell_beat(record.header, record.seed, record.kind == EXPECT_IDLE, beat);
+    if (beat == 0) begin
+      expected[BEAT_W-1-:HEADER_W] = data[BEAT_W-1-:HEADER_W];
+    end
     if (data != expected) begin
       for (int b = 0; b < BEAT_W / 8; b++) begin
         if (data[BEAT_W-1-8*b-:8] != expected[BEAT_W-1-8*b-:8]) begin
@@ -209,7 +224,8 @@ class eo_tx_checker;
       if (!record_at.exists(key)) continue;
       index = record_at[key];
       if (records[index].reserved && header_cycle[index] < 0 &&
-          records[index].header == header) begin
+          (records[index].header & records[index].header_mask) ==
+          (header & records[index].header_mask)) begin
         header_cycle[index] = cycle;
       end
     end
