@@ -76,9 +76,9 @@ behaviour (best effort, an engine run, a counter value) rather than guess it.
 With the scheduler built, the model keeps the request baseline of every pair
 from the receive headers with RV set, and applies the best-effort resets
 from the register writes. A header update counts for departure slot d when
-its beat 0 reaches the pins by cycle T(d - 3), and a best-effort reset when
-it takes effect by cycle T(d - 3) + 4, which is the update timing of the
-credit scheduler for the grant slot d + G. A pair that has a baseline is
+its beat 0 reaches the pins by cycle T(d - 2), and a best-effort reset when
+it takes effect by cycle T(d - 2) + 4, which is the update timing of the
+state used for slot d + G + 1. A pair that has a baseline is
 refreshed with GR and the count of that baseline, because no grant exists
 outside a best-effort epoch, and a pair that waits sends neither GR nor a
 port or count. A slot whose baseline depends on where a reset falls inside

@@ -383,6 +383,44 @@ class CaseBuilder:
         for port, size in enumerate(credit_init):
             self.epoch.records.append(f"pool {port} {size}")
 
+    def best_effort_start(self, calendar, pool):
+        """Pools, line cards, enables and a switch to calendar, before best effort.
+
+        Returns the sync slot, the first slot of the calendar and the row
+        function for be_traffic.
+        """
+        sizes = self.sizes
+        self.new_epoch()
+        self.random_links()
+        for port in range(sizes.ports):
+            self.write(model.REG_CREDIT_INIT + 4 * port, pool)
+        self.best_effort([pool] * sizes.ports)
+        self.enable_all()
+        sync = self.traffic_start()
+        self.load_calendar(calendar)
+        first = self.switch().first_slot
+
+        def rows(slot_index):
+            return calendar[slot_index % sizes.slots] if slot_index >= first else None
+        return sync, first, rows
+
+    def best_effort_stop(self, cycle, pool, label="best effort off"):
+        """CTRL write that stops grants, a quiet point and pool reads after it.
+
+        The quiet point leaves room for the ring to empty, the last cell to
+        leave and its credit to come back in a header. Returns the cycle of the
+        pool reads.
+        """
+        self.write(model.REG_CTRL, model.CTRL_ENABLE, cycle=cycle, label=label)
+        ring = (self.grant_lead + 6 + 2) * model.SLOT_CYCLES
+        quiet = self.worst + ring + model.TX_PIN_CYCLE + 8 * model.SLOT_CYCLES
+        self.quiet(quiet)
+        for port in range(self.sizes.ports):
+            self.read(model.REG_CREDIT_POOL + 4 * port, value=pool,
+                      cycle=quiet if not port else 0,
+                      label="pools back to CREDIT_INIT" if not port else "")
+        return quiet
+
     def queue(self, port, output, cycle, count):
         self.epoch.records.append(f"voq {port} {output} {cycle} {count}")
 
@@ -393,6 +431,13 @@ class CaseBuilder:
     def overrun(self, port, first, last):
         """The line card reports past the request limit between these cycles."""
         self.epoch.records.append(f"overrun {port} {first} {last}")
+
+    def held(self, port, reset, release):
+        """Port reset window, for the drops and grants the scoreboard allows."""
+        self.epoch.records.append(f"held {port} {reset} {release}")
+
+    def best_effort_reset(self, port, cycle):
+        self.epoch.records.append(f"bereset {port} {cycle}")
 
     def quiet(self, cycle):
         self.epoch.quiet = cycle

@@ -1592,9 +1592,10 @@ class EpochModel:
     # ------------------------------------------------------------------------
     # Every event is placed at the cycle in which the scheduler can first use
     # it: a header update six cycles after its beat 0 at the pins, a
-    # best-effort reset two cycles after its write takes effect. The state of
-    # departure slot d is the one taken with row d + G in cycle 6 of timer
-    # slot d - 3, whatever G is.
+    # best-effort reset two cycles after its write takes effect. A refresh in
+    # departure slot d = t - G comes from the state used for slot t + 1, taken
+    # in cycle 6 of timer slot d - 2 whatever G is. A reset and a header that
+    # meet in one cycle apply the reset first.
 
     def baselines(self):
         ports = self.sizes.ports
@@ -1631,7 +1632,7 @@ class EpochModel:
                 return "?"
             since = max(since, last)
         for applied, count in updates:
-            if applied > since:
+            if applied >= since:
                 return count
         return None
 
@@ -1658,7 +1659,7 @@ class EpochModel:
             slot = departure % sizes.slots
             frame = None
             flags = FLAG_CV | (FLAG_FS if slot == 0 else 0)
-            cut = (departure - SCHED_AHEAD) * SLOT_CYCLES + 6
+            cut = (departure - SCHED_AHEAD + 1) * SLOT_CYCLES + 6
             calendar = None
             for switch in switches:
                 if switch.first_slot <= source:

@@ -4,6 +4,8 @@
 
 class eo_be_scoreboard;
   localparam int COUNT_MODULUS = 1 << 16;
+  localparam int RESYNC_CYCLES = 16 * CYCLES_PER_SLOT;
+  localparam int GRANT_TAKEN   = 18;
 
   int              ports;
   int              beats;
@@ -32,6 +34,8 @@ class eo_be_scoreboard;
   be_measure_t     measures[$];
   int              measured[$];
   int              quiet;
+  window_t         held[int];
+  int              held_drops;
   int              total_cells;
   int              total_refunds;
 
@@ -79,6 +83,8 @@ class eo_be_scoreboard;
     measured.delete();
     foreach (measures[m]) measured.push_back(0);
     quiet         = epoch.quiet;
+    held          = epoch.held;
+    held_drops    = 0;
     total_cells   = 0;
     total_refunds = 0;
   endfunction
@@ -147,7 +153,9 @@ class eo_be_scoreboard;
     if (due.exists(slot)) begin
       expect_kind_e kind;
       void'(tx_checker.kind_at(port, cycle, kind));
-      if (kind != EXPECT_OFF && kind != EXPECT_ANY) begin
+      if (dropped_in_reset(due[slot])) begin
+        held_drops++;
+      end else if (kind != EXPECT_OFF && kind != EXPECT_ANY) begin
         eo_log::error(cycle, $sformatf("output_port %0d: best-effort cell from input_port %0d (slot %0d/%0d) lost",
                                        port, due[slot].source_port, due[slot].source_frame,
                                        due[slot].source_slot));
@@ -157,6 +165,26 @@ class eo_be_scoreboard;
     granted.delete(slot);
     refunds[port]++;
     total_refunds++;
+  endfunction
+
+  // A port reset clears the deskew tags of its input, and the input drops
+  // every cell until it is back in SYNC
+  function bit dropped_in_reset(be_departure_t cell);
+    int source_start;
+    int reset_cycle;
+    int release_cycle;
+    if (!held.exists(cell.source_port)) return 0;
+    source_start  = cell.cycle - TARGET_LATENCY;
+    reset_cycle   = held[cell.source_port].first;
+    release_cycle = held[cell.source_port].last;
+    return source_start + TAG_READ_CYCLE >= reset_cycle - CYCLES_PER_SLOT &&
+           source_start <= release_cycle + RESYNC_CYCLES;
+  endfunction
+
+  // Ports in reset take no grant decided while the reset is held
+  function bit held_when(int port, int cycle);
+    return held.exists(port) && cycle >= held[port].first + 2 * CYCLES_PER_SLOT &&
+           cycle <= held[port].last - 2 * CYCLES_PER_SLOT;
   endfunction
 
   function void take_header(int cycle, int port, beat_t data);
@@ -266,6 +294,10 @@ class eo_be_scoreboard;
       eo_log::error(cycle, $sformatf("output_port %0d granted twice for departure %0d", output_port,
                                      departure));
     end
+    if (held_when(input_port, cycle - GRANT_TAKEN) || held_when(output_port, cycle - GRANT_TAKEN)) begin
+      eo_log::error(cycle, $sformatf("grant from input %0d to output %0d decided while a port reset was held",
+                                     input_port, output_port));
+    end
     granted[key(output_port, departure)] = input_port;
     grants_to[output_port]++;
 
@@ -319,8 +351,8 @@ class eo_be_scoreboard;
       lost_found    += cards[p].lost_found;
       lost_injected += cards[p].lost_injected;
     end
-    $display("best effort: %0d cells delivered, %0d grants refunded, %0d grants corrupted, %0d re-requested",
-             total_cells, total_refunds, lost_injected, lost_found);
+    $display("best effort: %0d cells delivered, %0d grants refunded, %0d cells dropped by a port reset, %0d grants corrupted, %0d re-requested",
+             total_cells, total_refunds, held_drops, lost_injected, lost_found);
     foreach (measures[m]) begin
       real fill;
       fill = measures[m].capacity > 0 ? 100.0 * measured[m] / measures[m].capacity : 0.0;

@@ -14,6 +14,7 @@ package eo_tb_pkg;
   localparam int WORDS_PER_BEAT   = BEAT_W / 32;
   localparam int CYCLES_PER_SLOT  = 8;
   localparam int TARGET_LATENCY   = 48;
+  localparam int TAG_READ_CYCLE   = 40;
   localparam int WINDOW_FIRST     = 7;
   localparam int WINDOW_LAST      = 31;
   localparam int APB_ACCESS_LIMIT = 16;
@@ -154,6 +155,7 @@ package eo_tb_pkg;
     window_t     overruns[int];
     be_measure_t measures[$];
     window_t     be_resets[$];
+    window_t     held[int];
     int          quiet;
     // verilator lint_on UNUSEDSIGNAL
     int         delay[int];

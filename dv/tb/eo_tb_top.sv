@@ -231,6 +231,13 @@ module eo_tb_top #(
           end
         end
 
+        "held": begin
+          need_tokens(tokens, 4, "stim", line);
+          epoch.held[port_number(tokens[1], "stim", line)] =
+              '{first: int'(number(tokens[2], "stim", line)),
+                last: int'(number(tokens[3], "stim", line))};
+        end
+
         "overrun": begin
           need_tokens(tokens, 4, "stim", line);
           epoch.overruns[port_number(tokens[1], "stim", line)] =

@@ -4,13 +4,13 @@
 
 import numpy as np
 
-from eo_ref_model import CTRL_BE_ENABLE, CTRL_ENABLE, REG_CREDIT_INIT, REG_CTRL
+from eo_ref_model import CTRL_BE_ENABLE, CTRL_ENABLE, REG_CTRL
 
 SEED = 121
 SIZES = ("full",)
 
-POOL = 96
-QUEUE = 400
+POOL            = 96
+QUEUE           = 400
 MEASURED_FRAMES = 3
 
 
@@ -29,21 +29,8 @@ def half_calendar(b):
 
 def build(b):
     sizes = b.sizes
-    b.new_epoch()
-    b.random_links()
-    for port in range(sizes.ports):
-        b.write(REG_CREDIT_INIT + 4 * port, POOL)
-    b.best_effort([POOL] * sizes.ports)
-    b.enable_all()
-
     calendar = half_calendar(b)
-    sync = b.traffic_start()
-    b.load_calendar(calendar)
-    plan = b.switch()
-    first = plan.first_slot
-
-    def rows(slot_index):
-        return calendar[slot_index % sizes.slots] if slot_index >= first else None
+    sync, first, rows = b.best_effort_start(calendar, POOL)
 
     # Every input backlogged to every output
     for port in range(sizes.ports):
