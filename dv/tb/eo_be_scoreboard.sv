@@ -169,21 +169,22 @@ class eo_be_scoreboard;
 
   // A port reset clears the deskew tags of its input, and the input drops
   // every cell until it is back in SYNC
-  function bit dropped_in_reset(be_departure_t cell);
+  function bit dropped_in_reset(be_departure_t departure);
     int source_start;
     int reset_cycle;
     int release_cycle;
-    if (!held.exists(cell.source_port)) return 0;
-    source_start  = cell.cycle - TARGET_LATENCY;
-    reset_cycle   = held[cell.source_port].first;
-    release_cycle = held[cell.source_port].last;
+    if (!held.exists(departure.source_port)) return 0;
+    source_start  = departure.cycle - TARGET_LATENCY;
+    reset_cycle   = held[departure.source_port].first;
+    release_cycle = held[departure.source_port].last;
     return source_start + TAG_READ_CYCLE >= reset_cycle - CYCLES_PER_SLOT &&
            source_start <= release_cycle + RESYNC_CYCLES;
   endfunction
 
-  // Ports in reset take no grant decided while the reset is held
+  // Ports in reset take no grant decided while the reset is held. The write
+  // takes effect up to an APB access after its cycle, hence the margin.
   function bit held_when(int port, int cycle);
-    return held.exists(port) && cycle >= held[port].first + 2 * CYCLES_PER_SLOT &&
+    return held.exists(port) && cycle >= held[port].first + 4 * CYCLES_PER_SLOT &&
            cycle <= held[port].last - 2 * CYCLES_PER_SLOT;
   endfunction
 

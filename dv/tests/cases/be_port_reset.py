@@ -33,7 +33,7 @@ def build(b):
             cycle=hold, exact=True, label="port reset under best effort")
     b.write(REG_PORT_CTRL + 4 * PORT, PORT_RX_EN | PORT_TX_EN,
             cycle=hold + HOLD_CYCLES, exact=True, label="release")
-    b.held(PORT, hold, hold + HOLD_CYCLES + 16)
+    b.held(PORT, hold, hold + HOLD_CYCLES)
 
     quiet = b.best_effort_stop((first + sizes.slots + 200) * 8, POOL)
     last = quiet // 8 + 2 * sizes.control
