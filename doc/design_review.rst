@@ -28,14 +28,14 @@ DR-3  Old bank opened for writes at commit while the       High     Old bank dra
 DR-4  Shadow marked valid before the spreader finished,    High     One busy flag over engine, FIFO and spreader.  ``make engine-test``
       abort leaves the spreader index                               Abort flushes and clears the index             (``single_perm``,
                                                                                                                    ``seed3_abort``)
-DR-5  Grants computed after their carrier cells left       High     Scheduler works G + 2 slots ahead of its slot  Not built yet
+DR-5  Grants computed after their carrier cells left       High     Scheduler works G + 2 slots ahead of its slot  ``be_lead``
                                                                     and G + 3 ahead for its calendar read. Legal
                                                                     G is 2 to 57
 DR-6  GRANT_LEAD changed under traffic schedules slots     Medium   GRANT_LEAD refused while best effort is        ``registers`` (range),
-      twice or skips them                                           enabled or the ring holds a grant. Each grant  rest not built yet
+      twice or skips them                                           enabled or the ring holds a grant. Each grant  ``be_lead``
                                                                     carries its lead
-DR-7  Lost grant strands a cell, grants to ports in reset  Medium   Grant-count refresh in headers without a       Not built yet
-                                                                    grant. Ports in reset are not scheduled
+DR-7  Lost grant strands a cell, grants to ports in reset  Medium   Grant-count refresh in headers without a       ``be_lost_grant``,
+                                                                    grant. Ports in reset are not scheduled        ``be_port_reset``
 DR-8  Two-cycle slots at proof size break every per-slot   High     Slot length fixed at eight cycles at both      ``make formal``, proof-size
       budget                                                        sizes                                          ``basic``
 DR-9  Lowest-index walk-back scatters input 0's            Medium   Parent whose matched pair leaves the shorter   ``make spacing``
@@ -47,17 +47,17 @@ DR-10 Eight-port element over 40,000 cells                 Medium   Layout runs 
 DR-11 Counter read meets its flush and steps back or       Low      Read forwarded the flushed value               Counter checker assertions
       counts twice                                                                                                 in every case. Event-count
                                                                                                                    test planned
-SR-1  Three iSLIP iterations fill at most 69 % of free     High     Maximal matching per slot with a wrapped       Planned
-      pairs with a legal 50 % calendar                              wavefront arbiter                              ``be_half_calendar``
-SR-2  A queue of 65,536 cells makes the outstanding        Medium   Requests may lead the known grant count by     Planned
-      count wrap to zero                                            at most 32,767. A larger lead is refused and   ``be_long_queue``
+SR-1  Three iSLIP iterations fill at most 69 % of free     High     Maximal matching per slot with a wrapped       ``be_half_calendar``
+      pairs with a legal 50 % calendar                              wavefront arbiter
+SR-2  A queue of 65,536 cells makes the outstanding        Medium   Requests may lead the known grant count by     ``be_long_queue``
+      count wrap to zero                                            at most 32,767. A larger lead is refused and
                                                                     counted
-SR-3  Best-effort reset re-baselines only the pair in      Medium   Baseline-pending flag per pair and per credit  Planned
-      the next header                                               counter                                        ``be_rebaseline``
+SR-3  Best-effort reset re-baselines only the pair in      Medium   Baseline-pending flag per pair and per credit  ``be_rebaseline``
+      the next header                                               counter
 SR-4  GRANT_LEAD raised while armed skips the commit       High     GRANT_LEAD refused while a switch is armed or  ``drain``
                                                                     draining
-SR-5  Port reset consumes credits of cells already         Medium   A granted cell to an output disabled or in     Planned
-      granted to it                                                 reset is an unused grant and refunded          ``be_port_reset``
+SR-5  Port reset consumes credits of cells already         Medium   A granted cell to an output disabled or in     ``be_port_reset``
+      granted to it                                                 reset is an unused grant and refunded
 SR-6  Second arm during the drain switches back to the     High     Arm and SWITCH_FRAME refused while armed or    ``drain``
       old calendar                                                  draining
 FP-1  Arm whose boundary lies exactly half the position    Low      Arm window taken as a distance of 1 to half    ``make formal``

@@ -315,7 +315,9 @@ The cases are listed in the following table.
 Case                     Sizes      Checks                                               Review item
 ======================== ========== ==================================================== ==============
 ``basic``                full,      Random calendar with about 60 % reserved, random     DR-8 (proof)
-                         proof      link offsets 0 to 24, two frames after the switch
+                         proof      link offsets 0 to 24, two frames after the switch,
+                                    RV counts in every TDM cell after the switch and
+                                    the GR refresh of every pair
 ``full_port``            full       Output 0 from one input in all 1,008 data slots
                                     beside sparse outputs
 ``skew_limit``           full       Links at offsets 0 and 24 in one run, a link at      DR-1
@@ -356,8 +358,9 @@ Case                     Sizes      Checks                                      
                                     the engine and the credit scheduler
 ``credit_pool``          full       CREDIT_POOL follows a CREDIT_INIT write and a
                                     best-effort reset, with reserved traffic on a
-                                    small calendar (fails until the credit scheduler
-                                    is built)
+                                    small calendar. TDM cells carry RV counts, and a
+                                    best-effort reset of port 2 under them
+                                    re-baselines the GR refresh of input 2
 ``engine_switch``        full       Random full demand (seed 7) written through DEMAND,
                                     START, ENGINE_DONE by ``irqwait``, ENGINE_STATUS,
                                     PERM_COUNT, ENGINE_CYCLES below 2^19 and
@@ -455,8 +458,8 @@ The following points are not covered by these cases:
 
 * Partial write strobes cannot be expressed, because the stimulus always
   drives PSTRB 0xF.
-* Best effort, grants, credits and the counters wait for their units, as
-  described in section 2.2.
+* Grants and best-effort cells are checked by the best-effort scoreboard of
+  section 9, not by the model.
 * The refusals while busy and the abort fall within the first 1,336 cycles
   after START, the only span in which BUSY is certain. The abort may therefore
   come before the spreader has written a row, and the arm is not tried
@@ -467,31 +470,6 @@ The following points are not covered by these cases:
   specified then.
 * Reads of fields wider than their register (SWITCH_FRAME above bit 15,
   CAL_DATA bits 6:5) expect zero in the unused bits.
-
-7.1 Planned cases for the credit scheduler
-------------------------------------------
-
-The following cases are planned for the credit scheduler and wait for it.
-Each comes from a review finding whose rule is already in the interface
-specification.
-
-======================== =================================================== ========
-Case                     Check                                               Finding
-======================== =================================================== ========
-``be_half_calendar``     A legal 50 % calendar in which each half of the     SR-1
-                         inputs is free in alternate slot types, every
-                         input backlogged, at least 95 % of free pairs
-                         filled
-``be_long_queue``        A line card that reports a request count 32,768     SR-2
-                         or more ahead of the last grant count it knows is
-                         refused and counted, and the queue is served once
-                         it reports within the limit
-``be_rebaseline``        Best-effort reset while line card 0 holds counts    SR-3
-                         of 100 for output 3 and 40,000 for output 5, both
-                         queues served after the reset
-``be_port_reset``        Port reset of an output with about 26 grants in     SR-5
-                         the ring, the pool back to CREDIT_INIT once idle
-======================== =================================================== ========
 
 8 Schedule Engine Testbench
 ===========================
@@ -651,3 +629,184 @@ The following points are not covered by this testbench:
 * ENGINE_CYCLES is compared within 2 cycles, because the specification does
   not fix whether the start cycle and the last write cycle are counted.
 * A start while busy is not tested, because the registers refuse it.
+
+9 Best-Effort Traffic
+=====================
+
+9.1 Closed loop
+---------------
+
+Best effort is verified in closed loop, because the line cards react to the
+grants they receive. A case marks its epoch ``best_effort``, and the model
+then predicts every reserved output exactly (type, FS, tag, frame, slot and
+payload) but leaves the grant fields and every free output to the
+best-effort scoreboard (``dv/tb/eo_be_scoreboard.sv``). The reserved cells
+still count for target 1.
+
+Each line card (``dv/tb/eo_be_line_card.sv``) keeps one queue per output.
+Its link carries the TDM cells of the slots in which its input is reserved,
+as in every other case, and a best-effort slot in every other data slot. A
+best-effort slot leaves as a best-effort cell when the card holds a grant for
+that slot and as an idle cell otherwise. Every header the card sends carries
+RV with the request count of the next output in turn and CV with the credits
+returned by its egress. The header fields are filled in as beat 0 leaves the
+card, so TDM cells carry them too.
+
+The line card follows the rules of the interface specification, section 9.1,
+as listed in the following table.
+
+==================== =========================================================
+Event                Action of the line card
+==================== =========================================================
+Cells queued         Request count raised by the number of cells
+Grant (RV)           Best-effort cell for the queue of that output, stamped
+                     for the departure slot plus the lead of the grant
+Grant count jump     A grant count more than one above the last one known,
+                     or a refresh above it, adds the missing grants to the
+                     request count, so the stranded cells are requested again
+First count seen     Taken as the known grant count, and the jump from zero
+                     is requested again, as after a baseline
+Request report       At most 32,767 above the known grant count, except in
+                     an ``overrun`` window
+Best-effort cell     Taken by the egress of the output port, whose line card
+received             returns one credit in its next header
+==================== =========================================================
+
+9.2 Scoreboard checks
+---------------------
+
+The scoreboard watches every transmit header and applies the checks in the
+following table. A check that fails is an error of the case.
+
+======================== =====================================================
+Check                    Rule
+======================== =====================================================
+Grant                    RV and GR never together, port below PORTS, lead
+                         from 2 to 57, output not reserved in the granted
+                         slot, input free in that slot (it has a best-effort
+                         slot there), one grant per input slot and output
+                         departure
+Grant count              Each grant count one above the last one of the pair,
+                         unless grants were lost, never a step back
+Refresh                  GR for output d mod PORTS with lead 0, never a step
+                         back
+No grant fields          Port, count and lead zero when neither RV nor GR is
+                         set
+Credit field             CV set in every header, with the cumulative count of
+                         best-effort cells sent on the port
+Best-effort cell         Only in a granted slot, exactly T + 48 cycles after
+                         its stamped slot, with the tag, departure frame and
+                         slot and every payload beat of the cell sent
+No loss                  Every cell sent by a line card leaves, unless its
+                         output is off in that slot or its input is in a
+                         ``held`` port reset, which the specification makes a
+                         refunded grant
+Free output slot         Idle cell with a zero payload when no cell is due
+Credits in flight        Grants to an output, less refunds and credits
+                         returned, never above the pool of the output, except
+                         after a best-effort reset of that port
+Port reset               No grant to or from a ``held`` port decided while
+                         the reset is held
+Quiet point              No grant due, every queue empty and every credit
+                         returned in a good header
+======================== =====================================================
+
+CREDIT_POOL reads after the quiet point expect CREDIT_INIT. The model gives
+that value only after the quiet point and once the ring is empty, because
+every credit has then come back, and leaves the pool unknown otherwise.
+
+9.3 Target 4
+------------
+
+A pair (i, j) is free in slot t when input i and output j are both free in
+the sense of the interface specification, section 9.2: row t of the active
+calendar reserves neither, the slot is not a control slot, and both ports
+are schedulable. Each input and each output carries at most one cell per
+slot, so at most min(F_in, F_out) free pairs can carry a cell in a slot with
+F_in free inputs and F_out free outputs. The fill fraction is the number of
+best-effort cells that depart in the measured slots divided by the sum of
+min(F_in, F_out) over those slots. The generator computes the sum from the
+calendar alone, and the testbench counts the cells. It prints ``target4:``
+with both numbers and the fraction and fails below 95 %.
+
+9.4 Records
+-----------
+
+The stimulus of a best-effort epoch has the records in the following table
+besides those of section 3.2.
+
+================================ =============================================
+Record                           Meaning
+================================ =============================================
+best_effort                      The epoch runs in closed loop
+pool PORT SIZE                   CREDIT_INIT of the port during the traffic
+voq PORT OUTPUT CYCLE COUNT      Line card PORT queues COUNT cells for OUTPUT
+becell PORT CYCLE FRAME SLOT ERR Best-effort slot of the line card, ERR
+                                 ``none`` or ``crc``
+txerr PORT CYCLE                 The next grant-carrying cell from CYCLE on at
+                                 transmit port PORT, other than a best-effort
+                                 cell, is taken as corrupted by the line card
+overrun PORT FIRST LAST          Request reports past the limit in that span
+held PORT RESET RELEASE          Cycles of the PORT_RESET and release writes
+bereset PORT CYCLE               Cycle of a BE_RESET write
+quiet CYCLE                      Quiet point
+measure LABEL FIRST LAST SUM     Fill of the departures in FIRST to LAST
+================================ =============================================
+
+In the expectation file a free output slot is a ``be PORT CYCLE`` record,
+checked for ``tx_valid`` and the header CRC by the transmit checker and for
+everything else by the scoreboard. A reserved slot is a ``tx`` record whose
+FLAGS field is VALUE/MASK (only FS is compared) and whose RPORT, COUNT,
+CREDIT and LEAD fields are ``-``.
+
+9.5 Cases
+---------
+
+The best-effort cases are listed in the following table. Each runs at the
+full size with a pool of 64 cells per output unless stated.
+
+======================== ==================================================== =============
+Case                     Checks                                               Review item
+======================== ==================================================== =============
+``be_half_calendar``     Calendar with 16 outputs reserved from one half of   SR-1
+                         the inputs, the halves alternating by row, every
+                         input backlogged to every output (400 cells a
+                         queue, pool 96), fill over three frames (target 4)
+``be_long_queue``        33,000 cells queued at input 3 for output 7, which   SR-2
+                         are never reserved, reports past the limit for 200
+                         slots, every cell delivered (pool 96)
+``be_rebaseline``        BE_RESET of port 0 under traffic while line card 0   SR-3
+                         holds 100 cells for output 3 and 600 for output 5,
+                         re-baseline from the next headers, every cell
+                         delivered, pools back to CREDIT_INIT
+``be_port_reset``        PORT_RESET of port 9 for 30 slots while every input  SR-5, DR-7
+                         sends to output 9, other ports intact, no grant to
+                         or from port 9 while held, pools back to CREDIT_INIT
+``be_idle_crc``          Three free-slot cells of line card 6 with a bad CRC,
+                         so credits go missing until the next good header,
+                         pools back to CREDIT_INIT
+``be_lead``              GRANT_LEAD 2 under traffic, writes of 20 and 58      DR-5, DR-6
+                         refused under traffic, best effort off, ring
+                         drained, 1 refused and 57 taken, best effort on
+                         again under backlog, every cell delivered, pools
+                         back to CREDIT_INIT
+``be_lost_grant``        Three grant-carrying cells corrupted at the line     DR-7
+                         cards of ports 4, 17 and 30, the stranded cells
+                         requested again and delivered, pools back to
+                         CREDIT_INIT
+======================== ==================================================== =============
+
+9.6 Limits
+----------
+
+The following points are not covered by the best-effort cases:
+
+* REQUEST_ERROR and UNUSED_GRANT counts are not compared, because the model
+  does not track grants. ``be_long_queue`` therefore shows that reports past
+  the limit do no harm, not that they are counted.
+* The in-flight bound of an output is not checked after a best-effort reset
+  of that port, because the reset gives the pool back whatever is in flight.
+* CREDIT_ERROR and PORT_ALARM are masked in best-effort epochs, because a
+  best-effort reset under traffic may or may not overflow a pool.
+* FRAME_LOAD is not used in a best-effort epoch, because the scoreboard
+  derives frame numbers from the cycle count.

@@ -22,7 +22,9 @@ TB_PLUSARGS   ?=
 
 CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
                  crc_delineation gap port_reset rst_n registers credit_pool engine_switch \
-                 engine_full_port engine_demand_error engine_busy_rules
+                 engine_full_port engine_demand_error engine_busy_rules \
+                 be_half_calendar be_long_queue be_rebaseline be_port_reset be_idle_crc \
+                 be_lead be_lost_grant
 CASES_PROOF   ?= basic
 
 TB_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall \
