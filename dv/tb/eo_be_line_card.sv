@@ -35,6 +35,7 @@ class eo_be_line_card extends eo_line_card;
   window_t     tx_error;
   bit          tx_error_armed;
   window_t     overrun;
+  int          rebaseline_until;
 
   // Statistics
   int          cells_sent;
@@ -74,6 +75,7 @@ class eo_be_line_card extends eo_line_card;
     tx_error       = '{first: -1, last: -1};
     tx_error_armed = 0;
     overrun        = '{first: -1, last: -1};
+    rebaseline_until = -1;
     cells_sent     = 0;
     lost_found     = 0;
     lost_injected  = 0;
@@ -128,6 +130,8 @@ class eo_be_line_card extends eo_line_card;
     if (!synchronised[output_port]) begin
       requested[output_port] += step - 1;
       synchronised[output_port] = 1;
+    end else if (step == 0 && cycle <= rebaseline_until) begin
+      // A grant in the window of a best-effort reset leaves the count as it is
     end else if (step == 0 || step > REQUEST_LIMIT) begin
       eo_log::error(cycle, $sformatf("input_port %0d: grant count %0d for output_port %0d after %0d",
                                      port, count, output_port, grants_seen[output_port]));

@@ -7,6 +7,9 @@ class eo_be_scoreboard;
   localparam int RESYNC_CYCLES = 16 * CYCLES_PER_SLOT;
   localparam int GRANT_TAKEN   = 18;
 
+  // Longest lead, scheduler lead and a register access after a BE_RESET write
+  localparam int REBASELINE_CYCLES = (57 + 8) * CYCLES_PER_SLOT + 32;
+
   int              ports;
   int              beats;
   int              slots;
@@ -91,8 +94,9 @@ class eo_be_scoreboard;
 
   // A best-effort reset gives the pool back whatever is in flight, so the
   // bound below no longer holds for that output_port
-  function void best_effort_reset(int port);
-    pool_checked[port] = 0;
+  function void best_effort_reset(int cycle, int port);
+    pool_checked[port]           = 0;
+    cards[port].rebaseline_until = cycle + REBASELINE_CYCLES;
   endfunction
 
   // ==========================================================================

@@ -573,7 +573,9 @@ module eo_tb_top #(
         be_board.step(cycle, p, tx_valid[p], tx_data[p]);
       end
       foreach (epoch.be_resets[r]) begin
-        if (epoch.be_resets[r].last == cycle) be_board.best_effort_reset(epoch.be_resets[r].first);
+        if (epoch.be_resets[r].last == cycle) begin
+          be_board.best_effort_reset(cycle, epoch.be_resets[r].first);
+        end
       end
       be_board.check_quiet(cycle);
       apb_driver.step(cycle, pready, prdata, pslverr, irq, bus);
