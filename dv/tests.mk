@@ -8,7 +8,8 @@
 
 TB_DIR        := dv/tb
 TB_SOURCES    := $(TB_DIR)/eo_tb_pkg.sv $(TB_DIR)/eo_tb_top.sv
-TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv
+TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv \
+                 $(TB_DIR)/eo_be_line_card.sv $(TB_DIR)/eo_be_scoreboard.sv
 TB_RTL_LIST   ?= rtl/eo_top.f
 TB_RTL_FILES  := $(filter %.sv %.v,$(shell cat $(TB_RTL_LIST) 2>/dev/null))
 TB_CHECKERS   ?=
@@ -21,7 +22,9 @@ TB_PLUSARGS   ?=
 
 CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
                  crc_delineation gap port_reset rst_n registers credit_pool engine_switch \
-                 engine_full_port engine_demand_error engine_busy_rules
+                 engine_full_port engine_demand_error engine_busy_rules \
+                 be_half_calendar be_long_queue be_rebaseline be_port_reset be_idle_crc \
+                 be_lead be_lost_grant
 CASES_PROOF   ?= basic
 
 TB_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall \
