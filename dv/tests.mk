@@ -27,9 +27,9 @@ CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
                  be_lead be_lost_grant
 CASES_PROOF   ?= basic
 
-TB_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall \
+TB_VERILATOR_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ps/1ps --assert -Wall \
                       --x-initial unique --x-assign unique \
-                      --top-module eo_tb_top -I$(TB_DIR) -j 0
+                      --top-module eo_tb_top -I$(TB_DIR)
 
 TB_PARAMS_full  := -GPORTS=32 -GBEATS=8 -GSLOTS=1024 -GCONTROL=64
 TB_PARAMS_proof := -GPORTS=4 -GBEATS=2 -GSLOTS=16 -GCONTROL=8
@@ -46,14 +46,34 @@ build/tb_full/Veo_tb_top build/tb_proof/Veo_tb_top: build/tb_%/Veo_tb_top: \
 	@mkdir -p $(@D)
 	verilator $(TB_VERILATOR_FLAGS) $(TB_PARAMS_$*) -Mdir $(@D) -o Veo_tb_top \
 	    $(TB_WAIVERS) -f $(TB_RTL_LIST) $(TB_CHECKERS) $(TB_SOURCES)
+	$(verilator_compile)
+
+build/tb_full/Veo_tb_top: $(call coverage_stamp,build/tb_full)
+build/tb_proof/Veo_tb_top: $(call coverage_stamp,build/tb_proof)
 
 # ============================================================================
 # Case files
 # ============================================================================
 
-build/cases/%/.generated: $(TB_GENERATOR) $(TB_MODEL)
-	@mkdir -p $(@D)
-	python3 $(TB_GENERATOR) --out $(@D) --size $*
+# Each case is written on its own, so cases start as soon as their files
+# are ready. Files of a case that the generator refuses are removed.
+
+define tb_case_files
+build/cases/$(1)/%.stim build/cases/$(1)/%.exp &: $(TB_GENERATOR) $(TB_MODEL)
+	@mkdir -p $$(@D)
+	python3 $(TB_GENERATOR) --out $$(@D) --size $(1) --case $$* || \
+	    { rm -f $$(@D)/$$*.stim $$(@D)/$$*.exp; exit 1; }
+endef
+
+$(eval $(call tb_case_files,full))
+$(eval $(call tb_case_files,proof))
+
+.PRECIOUS: build/cases/%.stim build/cases/%.exp
+
+build/cases/full/.generated: $(CASES_FULL:%=build/cases/full/%.stim)
+	@touch $@
+
+build/cases/proof/.generated: $(CASES_PROOF:%=build/cases/proof/%.stim)
 	@touch $@
 
 # ============================================================================
@@ -66,7 +86,7 @@ define tb_run
 	@mkdir -p $(@D)
 	@timeout $(TB_TIMEOUT) $< +stim=build/cases/$(1)/$*.stim +exp=build/cases/$(1)/$*.exp \
 	    +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +verilator+quiet $(TB_PLUSARGS) \
-	    > $@.run 2>&1; \
+	    $(call coverage_file,$@) > $@.run 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then \
 	    echo "FAIL $*: timed out after $(TB_TIMEOUT) s" >> $@.run; \
@@ -77,10 +97,10 @@ define tb_run
 	@tail -n 1 $@ | sed "s/^/$(1): /"
 endef
 
-build/results/full/%.log: build/tb_full/Veo_tb_top build/cases/full/.generated
+build/results/full/%.log: build/tb_full/Veo_tb_top build/cases/full/%.stim
 	$(call tb_run,full)
 
-build/results/proof/%.log: build/tb_proof/Veo_tb_top build/cases/proof/.generated
+build/results/proof/%.log: build/tb_proof/Veo_tb_top build/cases/proof/%.stim
 	$(call tb_run,proof)
 
 # ============================================================================
@@ -89,13 +109,4 @@ build/results/proof/%.log: build/tb_proof/Veo_tb_top build/cases/proof/.generate
 
 .PHONY: tb-test
 tb-test: $(TB_LOGS)
-	@passed=0; failed=0; \
-	for log in $(TB_LOGS); do \
-	    if tail -n 1 $$log | grep -q '^PASS '; then \
-	        passed=$$((passed + 1)); \
-	    else \
-	        failed=$$((failed + 1)); \
-	    fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@$(call count_verdicts,$(TB_LOGS))
