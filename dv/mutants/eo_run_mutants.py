@@ -7,9 +7,11 @@
 Each mutant is applied to its own copy of the sources under BUILD/mutants and
 run against the test named in its row. A mutant is killed when that test
 ends in FAIL, which includes an assertion stop and the testbench's cycle
-watchdog. A build error or a wall-clock timeout is reported and counts as
+watchdog. A build error or a timeout is reported and counts as
 not killed, and only a test whose own log in the main tree ends in PASS can
-kill.
+kill. A row whose test reads equiv:ID counts when the equivalence proof of
+that mutant passed, and a row that reads survivor or waived is a known
+issue, reported and not run.
 
 The line of a mutant is found by its old text. The recorded line number
 only picks the nearest match when the text stands more than once, so edits
@@ -19,9 +21,8 @@ file fails as "line gone" and must be removed from the table.
 With --id and --result one mutant is run and its outcome written to a file,
 so make can run the mutants in parallel with the cases, and --summary then
 reads those files. With --find, a row whose test is '-' is run against the
-candidate tests in order and the first test that kills it is written back.
-A row whose test reads 'survivor' is a known survivor and is reported, not
-run.
+candidate tests in order and the first test that kills it is written back,
+and --trial runs rows against another test without changing the table.
 """
 
 import argparse
@@ -37,13 +38,15 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 COPIED = ("rtl", "dv", "syn", "sw", "Makefile")
 
-# Farther than this from the recorded line, a repeated text is not taken
-NEAR_LINES = 200
+# A repeated text is taken only when it stands alone this near the
+# recorded line
+NEAR_LINES = 50
 
-TOP_CANDIDATES = ["proof:basic", "full:basic", "full:registers", "full:drain",
-                  "full:switch_last_slot", "full:switch_wrap", "full:crc_delineation",
-                  "full:gap", "full:skew_limit", "full:port_reset", "full:rst_n",
-                  "full:full_port"]
+# Candidates in order of run time, shortest first
+TOP_CANDIDATES = ["proof:basic", "full:registers", "full:port_reset", "full:crc_delineation",
+                  "full:gap", "full:skew_limit", "full:full_port", "full:switch_wrap",
+                  "full:drain", "full:rst_n", "full:switch_last_slot", "full:basic",
+                  "full:engine_demand_error"]
 ENGINE_CANDIDATES = ["engine:proof_seed1", "engine:seed1", "engine:single_perm",
                      "engine:row_over", "engine:column_over", "engine:seed3_abort",
                      "engine:zero", "engine:full_port"]
@@ -95,21 +98,35 @@ def code_of(text):
 
 
 def locate(lines, row):
-    """Line number of the row's old text, or None and the reason."""
+    """Line number of the row's old text, or None and the reason.
+
+    A text that stands once in the file is taken wherever it is. A repeated
+    text is taken at the recorded line, or else only when a single match
+    lies within NEAR_LINES of it. The nearest of several matches is never
+    guessed, because repeated lines (reset branches, for one) move together.
+    """
     recorded = int(row["line"])
     wanted = code_of(row["old"])
     matches = [number for number, text in enumerate(lines, 1) if code_of(text) == wanted]
     if not matches:
-        return None, f"line gone: '{row['old']}' is no longer in {row['file']}"
-    if len(matches) == 1:
-        return matches[0], None
-    matches.sort(key=lambda number: abs(number - recorded))
-    nearest = abs(matches[0] - recorded)
-    if nearest > NEAR_LINES or abs(matches[1] - recorded) == nearest:
-        places = ", ".join(str(number) for number in sorted(matches))
-        return None, (f"line ambiguous: '{row['old']}' stands at lines {places} of "
-                      f"{row['file']}, none alone near line {recorded}")
-    return matches[0], None
+        return None, f"line gone: '{row['old']}' is no longer in {row['file']}{elsewhere(row)}"
+    if len(matches) == 1 or recorded in matches:
+        return (matches[0] if len(matches) == 1 else recorded), None
+    near = [number for number in matches if abs(number - recorded) <= NEAR_LINES]
+    if len(near) == 1:
+        return near[0], None
+    places = ", ".join(str(number) for number in matches)
+    return None, (f"line ambiguous: '{row['old']}' stands at lines {places} of {row['file']}, "
+                  f"not alone within {NEAR_LINES} lines of line {recorded}")
+
+
+def elsewhere(row):
+    """Where else in rtl/ the old text stands, as a hint for the table."""
+    wanted = code_of(row["old"])
+    places = [f"{path.relative_to(ROOT)}:{number}" for path in sorted((ROOT / "rtl").glob("*.sv"))
+              for number, text in enumerate(path.read_text().splitlines(), 1)
+              if code_of(text) == wanted and str(path.relative_to(ROOT)) != row["file"]]
+    return f" (the same text stands at {', '.join(places)})" if places else ""
 
 
 def mutate(text, row):
@@ -123,13 +140,19 @@ def mutate(text, row):
     return f"{indent}{row['new']}{comment}\n"
 
 
-def prepare(row, build):
-    """Copy of the sources with the mutant applied, or None and the reason."""
+def find_line(row):
+    """Lines of the row's file and the mutant's line number, or the reason."""
     origin = ROOT / row["file"]
     if not origin.exists():
         return None, None, f"line gone: {row['file']} no longer exists"
     lines = origin.read_text().splitlines(keepends=True)
     number, problem = locate(lines, row)
+    return lines, number, problem
+
+
+def prepare(row, build):
+    """Copy of the sources with the mutant applied, or None and the reason."""
+    lines, number, problem = find_line(row)
     if problem:
         return None, None, problem
 
@@ -208,12 +231,14 @@ def settle(outcome, detail):
     return outcome
 
 
-def run_row(row, build, find, timeout, check_baseline=True):
+def run_row(row, build, find, timeout, check_baseline=True, trial=None):
     """Outcome of one row as (outcome, detail, line number)."""
     source, number, problem = prepare(row, build)
     if problem:
         return problem.split(":")[0], problem, None
     moved = number if number != int(row["line"]) else None
+    if trial:
+        row = dict(row, test=trial)
     if row["test"] == "survivor":
         return "survivor", "no test kills it, listed as a known issue", moved
     if row["test"] == "waived":
@@ -266,8 +291,9 @@ def read_result(path):
     return outcome, detail, int(moved) if moved else None
 
 
-def report(rows, outcomes, update_lines):
-    killed = 0
+def report(rows, outcomes, update_lines, passing=("killed", "proved"),
+           known=("survivor", "waived")):
+    passed = 0
     survivors = 0
     failed = 0
     for row in rows:
@@ -276,17 +302,18 @@ def report(rows, outcomes, update_lines):
         print(f"{row['id']} {row['unit']:9s} {outcome:14s} {detail}{note}")
         if moved and update_lines:
             row["line"] = str(moved)
-        if outcome in ("killed", "proved"):
-            killed += 1
-        elif outcome in ("survivor", "waived"):
+        if outcome in passing:
+            passed += 1
+        elif outcome in known:
             survivors += 1
         else:
             failed += 1
     gone = [row["id"] for row in rows if outcomes[row["id"]][0] == "line gone"]
     if gone:
         print(f"line gone in {' '.join(gone)}: remove these rows from {TABLE.name}")
-    print(f"known issue: {survivors} surviving or waived mutants")
-    print(f"{killed} passed, {failed} failed")
+    if known:
+        print(f"known issue: {survivors} surviving or waived mutants")
+    print(f"{passed} passed, {failed} failed")
     return failed
 
 
@@ -303,6 +330,8 @@ def main():
     parser.add_argument("--summary", action="store_true",
                         help="report the outcomes written by --result runs")
     parser.add_argument("--find", action="store_true")
+    parser.add_argument("--trial", help="run the chosen rows against this test instead, "
+                                        "without changing the table")
     parser.add_argument("--check", action="store_true",
                         help="only find every row's line, without building")
     parser.add_argument("--update-lines", action="store_true",
@@ -323,26 +352,13 @@ def main():
     if args.check:
         outcomes = {}
         for row in chosen:
-            number, problem = None, None
-            origin = ROOT / row["file"]
-            if origin.exists():
-                number, problem = locate(origin.read_text().splitlines(), row)
-            else:
-                problem = f"line gone: {row['file']} no longer exists"
+            _lines, number, problem = find_line(row)
             moved = number if number and number != int(row["line"]) else None
             outcomes[row["id"]] = (problem.split(":")[0], problem, None) if problem \
                 else ("found", f"{row['file']}:{number}", moved)
-        failed = 0
-        for row in chosen:
-            outcome, detail, moved = outcomes[row["id"]]
-            note = f" (line {row['line']} is now {moved})" if moved else ""
-            print(f"{row['id']} {row['unit']:9s} {outcome:14s} {detail}{note}")
-            failed += outcome != "found"
-            if moved and args.update_lines:
-                row["line"] = str(moved)
+        failed = report(chosen, outcomes, args.update_lines, passing=("found",), known=())
         if args.update_lines:
             write_table(notes, header, rows)
-        print(f"{len(chosen) - failed} passed, {failed} failed")
         return 0 if failed == 0 else 1
 
     # One mutant for make, whose baseline is checked in the summary
@@ -366,7 +382,8 @@ def main():
                         "build/cases/proof/.generated"], check=True, capture_output=True)
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             results = list(pool.map(
-                lambda row: run_row(row, args.build, args.find, args.timeout), chosen))
+                lambda row: run_row(row, args.build, args.find, args.timeout,
+                                    trial=args.trial), chosen))
         outcomes = {row["id"]: (settle(outcome, detail), detail, moved)
                     for row, (outcome, detail, moved) in zip(chosen, results)}
         if args.find:
