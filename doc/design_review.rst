@@ -7,8 +7,9 @@ Euphonia-OTN Design Review Record
 
 The architecture was reviewed against the requirements before design work,
 and a second set of cases (SR) was worked through it later. The proofs at
-proof size found two more faults in the design (FP). Every finding below is
-a concrete case that broke the plan or the design. The fix is now part of the
+proof size found two more faults in the design (FP). The design of the credit
+scheduler and its unit testbench found three faults in its plan (CS). Every
+finding below is a concrete case that broke the plan or the design. The fix is now part of the
 specification, and the last column names the test or run that covers it.
 Test names are cases of ``make test`` unless stated otherwise.
 
@@ -28,19 +29,20 @@ DR-3  Old bank opened for writes at commit while the       High     Old bank dra
 DR-4  Shadow marked valid before the spreader finished,    High     One busy flag over engine, FIFO and spreader.  ``make engine-test``
       abort leaves the spreader index                               Abort flushes and clears the index             (``single_perm``,
                                                                                                                    ``seed3_abort``)
-DR-5  Grants computed after their carrier cells left       High     Scheduler works G + 2 slots ahead of its slot  Not built yet
+DR-5  Grants computed after their carrier cells left       High     Scheduler works G + 2 slots ahead of its slot  ``be_lead``
                                                                     and G + 3 ahead for its calendar read. Legal
                                                                     G is 2 to 57
 DR-6  GRANT_LEAD changed under traffic schedules slots     Medium   GRANT_LEAD refused while best effort is        ``registers`` (range),
-      twice or skips them                                           enabled or the ring holds a grant. Each grant  rest not built yet
+      twice or skips them                                           enabled or the ring holds a grant. Each grant  ``be_lead``
                                                                     carries its lead
-DR-7  Lost grant strands a cell, grants to ports in reset  Medium   Grant-count refresh in headers without a       Not built yet
-                                                                    grant. Ports in reset are not scheduled
+DR-7  Lost grant strands a cell, grants to ports in reset  Medium   Grant-count refresh in headers without a       ``be_lost_grant``,
+                                                                    grant. Ports in reset are not scheduled        ``be_port_reset``
 DR-8  Two-cycle slots at proof size break every per-slot   High     Slot length fixed at eight cycles at both      ``make formal``, proof-size
       budget                                                        sizes                                          ``basic``
-DR-9  Lowest-index walk-back scatters input 0's            Medium   Parent whose matched pair leaves the shorter   ``make spacing``
-      connections                                                   piece of its connection, then least D', then   (92.3 %, target 3
-                                                                    lower index                                    missed)
+DR-9  Lowest-index walk-back scatters input 0's            Medium   Power-of-two levels, each weight placed at an  ``make engine-spacing``
+      connections                                                   aligned block of reversed-bits spread indices. (RTL, 98.692 %),
+                                                                    The search takes the path that gains most      ``make spacing``
+                                                                    wanted pairs, then the lower row and column    (model, 98.692 %)
 DR-10 Eight-port element over 40,000 cells                 Medium   Layout runs whole only under 40,000 cells,     ``make synth SYNTH_PORTS=8``
                                                                     otherwise unit by unit                         (122,799 cells, so unit by
                                                                                                                    unit)
@@ -48,21 +50,29 @@ DR-11 Counter read meets its flush and steps back or       Low      Read forward
       counts twice                                                                                                 in every case,
                                                                                                                    ``counters_rate`` (exact
                                                                                                                    reads at every flush phase)
-SR-1  Three iSLIP iterations fill at most 69 % of free     High     Maximal matching per slot with a wrapped       Planned
-      pairs with a legal 50 % calendar                              wavefront arbiter                              ``be_half_calendar``
-SR-2  A queue of 65,536 cells makes the outstanding        Medium   Requests may lead the known grant count by     Planned
-      count wrap to zero                                            at most 32,767. A larger lead is refused and   ``be_long_queue``
+SR-1  Three iSLIP iterations fill at most 69 % of free     High     Maximal matching per slot with a wrapped       ``be_half_calendar``
+      pairs with a legal 50 % calendar                              wavefront arbiter
+SR-2  A queue of 65,536 cells makes the outstanding        Medium   Requests may lead the known grant count by     ``be_long_queue``
+      count wrap to zero                                            at most 32,767. A larger lead is refused and
                                                                     counted
-SR-3  Best-effort reset re-baselines only the pair in      Medium   Baseline-pending flag per pair and per credit  Planned
-      the next header                                               counter                                        ``be_rebaseline``
+SR-3  Best-effort reset re-baselines only the pair in      Medium   Baseline-pending flag per pair and per credit  ``be_rebaseline``
+      the next header                                               counter
 SR-4  GRANT_LEAD raised while armed skips the commit       High     GRANT_LEAD refused while a switch is armed or  ``drain``
                                                                     draining
-SR-5  Port reset consumes credits of cells already         Medium   A granted cell to an output disabled or in     Planned
-      granted to it                                                 reset is an unused grant and refunded          ``be_port_reset``
+SR-5  Port reset consumes credits of cells already         Medium   A granted cell to an output disabled or in     ``be_port_reset``
+      granted to it                                                 reset is an unused grant and refunded
 SR-6  Second arm during the drain switches back to the     High     Arm and SWITCH_FRAME refused while armed or    ``drain``
       old calendar                                                  draining
 FP-1  Arm whose boundary lies exactly half the position    Low      Arm window taken as a distance of 1 to half    ``make formal``
       range ahead is refused as passed                              the range to (F + 1, 0)                        (``calendar``)
 FP-2  A deskew tag left valid matches its stamp again      High     The tag check in cycle T + 40 consumes the     ``a_check_consumes_tag``
       after 2^16 frames and replays an old cell                     tag                                            in every case
+CS-1  Scheduler row carries only the reserved outputs,     High     Row to the scheduler carries the selects, and  Checker ``a_grant_free`` in
+      so an input reserved by the row can be granted                an input is reserved when a reserved output    every case, ``make sched-test``
+                                                                    selects it
+CS-2  Grant of slot t added after a best-effort reset      High     A BE_RESET used for slot t + 1 but not slot t  ``make sched-test`` (random
+      and baseline in the next window leaves 65,535                 leaves the counts of the grants of slot t      runs)
+      cells outstanding                                             unincremented
+CS-3  Header lead check and pool clamp meet the grants     Medium   Grants of slot t applied in c(t + 1), after    ``make sched-test``
+      of a slot in no fixed order                                   every other update of that window
 ===== ==================================================== ======== ============================================== ===============================

@@ -52,14 +52,14 @@ therefore writes every data row before its first switch.
 2.2 Build switches
 ------------------
 
-The credit scheduler is not built yet. Each unit that was added late is a
-switch at the top of the model, so the expectations change in one place when
-the unit is added. The switches are listed in the following table.
+Each unit that was added late is a switch at the top of the model, so the
+expectations change in one place when the unit is added. The switches are
+listed in the following table.
 
 =================== ======= ===================================================
 Switch              Value   Effect while clear
 =================== ======= ===================================================
-scheduler_built     False   No grant exists. Every free output sends idle, RV
+scheduler_built     True    No grant exists. Every free output sends idle, RV
                             and GR are clear, and port, count, credit and lead
                             of every transmit header are zero
 engine_built        True    ENGINE_STATUS, ENGINE_CYCLES and PERM_COUNT read
@@ -73,6 +73,21 @@ counters_built      True    Every COUNTER access is refused. While set, a
 
 With a switch set, the model refuses to write a case that needs the missing
 behaviour (best effort, an engine run, a counter value) rather than guess it.
+
+With the scheduler built, the model keeps the request baseline of every pair
+from the receive headers with RV set, and applies the best-effort resets
+from the register writes. A header update counts for departure slot d when
+its beat 0 reaches the pins by cycle T(d - 2), and a best-effort reset when
+it takes effect by cycle T(d - 2) + 4, which is the update timing of the
+state used for slot d + G + 1. A pair that has a baseline is
+refreshed with GR and the count of that baseline, because no grant exists
+outside a best-effort epoch, and a pair that waits sends neither GR nor a
+port or count. A slot whose baseline depends on where a reset falls inside
+its effect interval is marked ``any``. A header with a nonzero credit count
+stops the generator outside a best-effort epoch, because every credit would
+exceed the pool and raise the credit alarm. CTRL with ENABLE and BE_ENABLE
+both set also stops it outside a best-effort epoch, and either bit alone
+cannot lead to a grant.
 
 2.3 Undecided cycles
 --------------------
@@ -308,7 +323,9 @@ The cases are listed in the following table.
 Case                     Sizes      Checks                                               Review item
 ======================== ========== ==================================================== ==============
 ``basic``                full,      Random calendar with about 60 % reserved, random     DR-8 (proof)
-                         proof      link offsets 0 to 24, two frames after the switch
+                         proof      link offsets 0 to 24, two frames after the switch,
+                                    RV counts in every TDM cell after the switch and
+                                    the GR refresh of every pair
 ``full_port``            full       Output 0 from one input in all 1,008 data slots
                                     beside sparse outputs
 ``skew_limit``           full       Links at offsets 0 and 24 in one run, a link at      DR-1
@@ -349,8 +366,9 @@ Case                     Sizes      Checks                                      
                                     the engine and the credit scheduler
 ``credit_pool``          full       CREDIT_POOL follows a CREDIT_INIT write and a
                                     best-effort reset, with reserved traffic on a
-                                    small calendar (fails until the credit scheduler
-                                    is built)
+                                    small calendar. TDM cells carry RV counts, and a
+                                    best-effort reset of port 2 under them
+                                    re-baselines the GR refresh of input 2
 ``engine_switch``        full       Random full demand (seed 7) written through DEMAND,
                                     START, ENGINE_DONE by ``irqwait``, ENGINE_STATUS,
                                     PERM_COUNT, ENGINE_CYCLES below 2^19 and
@@ -618,8 +636,8 @@ The following points are not covered by these cases:
 
 * Partial write strobes cannot be expressed, because the stimulus always
   drives PSTRB 0xF.
-* Best effort, grants and credits wait for their unit, as described in
-  section 2.2.
+* Grants and best-effort cells are checked by the best-effort scoreboard of
+  section 10, not by the model.
 * The refusals while busy and the abort fall within the first 1,336 cycles
   after START, the only span in which BUSY is certain. The abort may therefore
   come before the spreader has written a row, and the arm is not tried
@@ -630,31 +648,6 @@ The following points are not covered by these cases:
   specified then.
 * Reads of fields wider than their register (SWITCH_FRAME above bit 15,
   CAL_DATA bits 6:5) expect zero in the unused bits.
-
-8.1 Planned cases for the credit scheduler
-------------------------------------------
-
-The following cases are planned for the credit scheduler and wait for it.
-Each comes from a review finding whose rule is already in the interface
-specification.
-
-======================== =================================================== ========
-Case                     Check                                               Finding
-======================== =================================================== ========
-``be_half_calendar``     A legal 50 % calendar in which each half of the     SR-1
-                         inputs is free in alternate slot types, every
-                         input backlogged, at least 95 % of free pairs
-                         filled
-``be_long_queue``        A line card that reports a request count 32,768     SR-2
-                         or more ahead of the last grant count it knows is
-                         refused and counted, and the queue is served once
-                         it reports within the limit
-``be_rebaseline``        Best-effort reset while line card 0 holds counts    SR-3
-                         of 100 for output 3 and 40,000 for output 5, both
-                         queues served after the reset
-``be_port_reset``        Port reset of an output with about 26 grants in     SR-5
-                         the ring, the pool back to CREDIT_INIT once idle
-======================== =================================================== ========
 
 9 Schedule Engine Testbench
 ===========================
@@ -814,3 +807,403 @@ The following points are not covered by this testbench:
 * ENGINE_CYCLES is compared within 2 cycles, because the specification does
   not fix whether the start cycle and the last write cycle are counted.
 * A start while busy is not tested, because the registers refuse it.
+
+10 Best-Effort Traffic
+======================
+
+10.1 Closed loop
+----------------
+
+Best effort is verified in closed loop, because the line cards react to the
+grants they receive. A case marks its epoch ``best_effort``, and the model
+then predicts every reserved output exactly (type, FS, tag, frame, slot and
+payload) but leaves the grant fields and every free output to the
+best-effort scoreboard (``dv/tb/eo_be_scoreboard.sv``). The reserved cells
+still count for target 1.
+
+Each line card (``dv/tb/eo_be_line_card.sv``) keeps one queue per output.
+Its link carries the TDM cells of the slots in which its input is reserved,
+as in every other case, and a best-effort slot in every other data slot. A
+best-effort slot leaves as a best-effort cell when the card holds a grant for
+that slot and as an idle cell otherwise. Every header the card sends carries
+RV with the request count of the next output in turn and CV with the credits
+returned by its egress. The header fields are filled in as beat 0 leaves the
+card, so TDM cells carry them too.
+
+The line card follows the rules of the interface specification, section 9.1,
+as listed in the following table.
+
+==================== =========================================================
+Event                Action of the line card
+==================== =========================================================
+Cells queued         Request count raised by the number of cells
+Grant (RV)           Best-effort cell for the queue of that output, stamped
+                     for the departure slot plus the lead of the grant
+Grant count jump     A grant count more than one above the last one known,
+                     or a refresh above it, adds the missing grants to the
+                     request count, so the stranded cells are requested again
+First count seen     Taken as the known grant count, and the jump from zero
+                     is requested again, as after a baseline
+Request report       At most 32,767 above the known grant count, except in
+                     an ``overrun`` window
+Best-effort cell     Taken by the egress of the output port, whose line card
+received             returns one credit in its next header
+==================== =========================================================
+
+10.2 Scoreboard checks
+----------------------
+
+The scoreboard watches every transmit header and applies the checks in the
+following table. A check that fails is an error of the case.
+
+======================== =====================================================
+Check                    Rule
+======================== =====================================================
+Grant                    RV and GR never together, port below PORTS, lead
+                         from 2 to 57, output not reserved in the granted
+                         slot, input free in that slot (it has a best-effort
+                         slot there), one grant per input slot and output
+                         departure
+Grant count              Each grant count one above the last one of the pair,
+                         unless grants were lost, never a step back
+Refresh                  GR for output d mod PORTS with lead 0, never a step
+                         back
+No grant fields          Port, count and lead zero when neither RV nor GR is
+                         set
+Credit field             CV set in every header, with the cumulative count of
+                         best-effort cells sent on the port
+Best-effort cell         Only in a granted slot, exactly T + 48 cycles after
+                         its stamped slot, with the tag, departure frame and
+                         slot and every payload beat of the cell sent
+No loss                  Every cell sent by a line card leaves, unless its
+                         output is off in that slot or its input is in a
+                         ``held`` port reset, which the specification makes a
+                         refunded grant
+Free output slot         Idle cell with a zero payload when no cell is due
+Credits in flight        Grants to an output, less refunds and credits
+                         returned, never above the pool of the output, except
+                         after a best-effort reset of that port
+Port reset               No grant to or from a ``held`` port decided while
+                         the reset is held
+Quiet point              No grant due, every queue empty and every credit
+                         returned in a good header
+======================== =====================================================
+
+CREDIT_POOL reads after the quiet point expect CREDIT_INIT. The model gives
+that value only after the quiet point and once the ring is empty, because
+every credit has then come back, and leaves the pool unknown otherwise.
+
+10.3 Target 4
+-------------
+
+A pair (i, j) is free in slot t when input i and output j are both free in
+the sense of the interface specification, section 9.2: row t of the active
+calendar reserves neither, the slot is not a control slot, and both ports
+are schedulable. Each input and each output carries at most one cell per
+slot, so at most min(F_in, F_out) free pairs can carry a cell in a slot with
+F_in free inputs and F_out free outputs. The fill fraction is the number of
+best-effort cells that depart in the measured slots divided by the sum of
+min(F_in, F_out) over those slots. The generator computes the sum from the
+calendar alone, and the testbench counts the cells. It prints ``target4:``
+with both numbers and the fraction and fails below 95 %.
+
+10.4 Records
+------------
+
+The stimulus of a best-effort epoch has the records in the following table
+besides those of section 3.2.
+
+================================ =============================================
+Record                           Meaning
+================================ =============================================
+best_effort                      The epoch runs in closed loop
+pool PORT SIZE                   CREDIT_INIT of the port during the traffic
+voq PORT OUTPUT CYCLE COUNT      Line card PORT queues COUNT cells for OUTPUT
+becell PORT CYCLE FRAME SLOT ERR Best-effort slot of the line card, ERR
+                                 ``none`` or ``crc``
+txerr PORT CYCLE                 The next grant-carrying cell from CYCLE on at
+                                 transmit port PORT, other than a best-effort
+                                 cell, is taken as corrupted by the line card
+overrun PORT FIRST LAST          Request reports past the limit in that span
+held PORT RESET RELEASE          Cycles of the PORT_RESET and release writes
+bereset PORT CYCLE               Cycle of a BE_RESET write
+quiet CYCLE                      Quiet point
+measure LABEL FIRST LAST SUM     Fill of the departures in FIRST to LAST
+================================ =============================================
+
+In the expectation file a free output slot is a ``be PORT CYCLE`` record,
+checked for ``tx_valid`` and the header CRC by the transmit checker and for
+everything else by the scoreboard. A reserved slot is a ``tx`` record whose
+FLAGS field is VALUE/MASK (only FS is compared) and whose RPORT, COUNT,
+CREDIT and LEAD fields are ``-``.
+
+10.5 Cases
+----------
+
+The best-effort cases are listed in the following table. Each runs at the
+full size with a pool of 64 cells per output unless stated.
+
+======================== ==================================================== =============
+Case                     Checks                                               Review item
+======================== ==================================================== =============
+``be_half_calendar``     Calendar with 16 outputs reserved from one half of   SR-1
+                         the inputs, the halves alternating by row, every
+                         input backlogged to every output (400 cells a
+                         queue, pool 96), fill over three frames (target 4)
+``be_long_queue``        33,000 cells queued at input 3 for output 7, which   SR-2
+                         are never reserved, reports past the limit for 200
+                         slots, every cell delivered (pool 96)
+``be_rebaseline``        BE_RESET of port 0 under traffic while line card 0   SR-3
+                         holds 100 cells for output 3 and 600 for output 5,
+                         re-baseline from the next headers, every cell
+                         delivered, pools back to CREDIT_INIT
+``be_port_reset``        PORT_RESET of port 9 for 30 slots while every input  SR-5, DR-7
+                         sends to output 9, other ports intact, no grant to
+                         or from port 9 while held, pools back to CREDIT_INIT
+``be_idle_crc``          Three free-slot cells of line card 6 with a bad CRC,
+                         so credits go missing until the next good header,
+                         pools back to CREDIT_INIT
+``be_lead``              GRANT_LEAD 2 under traffic, writes of 20 and 58      DR-5, DR-6
+                         refused under traffic, best effort off, ring
+                         drained, 1 refused and 57 taken, best effort on
+                         again under backlog, every cell delivered, pools
+                         back to CREDIT_INIT
+``be_lost_grant``        Three grant-carrying cells corrupted at the line     DR-7
+                         cards of ports 4, 17 and 30, the stranded cells
+                         requested again and delivered, pools back to
+                         CREDIT_INIT
+======================== ==================================================== =============
+
+10.6 Limits
+-----------
+
+The following points are not covered by the best-effort cases:
+
+* REQUEST_ERROR and UNUSED_GRANT counts are not compared, because the model
+  does not track grants. ``be_long_queue`` therefore shows that reports past
+  the limit do no harm, not that they are counted.
+* The in-flight bound of an output is not checked after a best-effort reset
+  of that port, because the reset gives the pool back whatever is in flight.
+* CREDIT_ERROR and PORT_ALARM are masked in best-effort epochs, because a
+  best-effort reset under traffic may or may not overflow a pool.
+* FRAME_LOAD is not used in a best-effort epoch, because the scoreboard
+  derives frame numbers from the cycle count.
+
+11 Credit Scheduler Testbench
+=============================
+
+11.1 Harness
+------------
+
+The credit scheduler has a testbench of its own (``dv/tb/sched/eo_sched_tb.sv``).
+It instantiates ``eo_credit_scheduler`` and ``eo_frame_timer`` and plays every
+other neighbour of the unit cycle by cycle. The designer's checker
+(``rtl/eo_credit_scheduler_checker.sv``) is bound when it is present, and the
+build uses ``--assert``, ``--x-initial unique`` and ``+verilator+rand+reset+2``.
+The testbench reads the outputs of a cycle and drives the inputs of the same
+cycle at the falling edge. The neighbours are listed in the following table.
+
+================= ==============================================================
+Neighbour         Behaviour in the testbench
+================= ==============================================================
+Calendar store    ``row_valid`` in cycle 6 of timer slot t - G - 3 with frame,
+                  slot, control, reserved and select of row t. The rows come
+                  from a calendar chosen by the run (none, half of the ports
+                  at random, alternating halves, one quarter, or outputs
+                  reserved from any input)
+Receive ports     One header per slot at a fixed link offset of 0 to 24, or
+                  headers at random cycles at least BEATS cycles apart. A
+                  header presented in cycle v stands for beat 0 at the pins in
+                  cycle v - 2
+Line cards        Cumulative request counts per pair within 32,767 of the known
+                  grant count, a backlog beyond that, re-requests of grants
+                  found lost through the RV count or the GR refresh, and
+                  egress credits returned 13 to 213 cycles (13 to 33 in the
+                  contention runs) after the ring entry of a delivered cell
+                  is read. Faults are added on purpose (section 11.4)
+Crossbar          ``ring.read`` in cycle T(t) + 34 with the position of t
+                  modulo 64. A grant whose cell the line card did not send, a
+                  random absent cell, or an output or input that is not
+                  active gives a refund 6 cycles after the entry is read, or
+                  1 to 16 cycles after it in the random runs
+Registers         ``rx_active``, ``tx_active`` and ``be_enable`` levels,
+                  ``grant_lead``, ``be_reset`` pulses and CREDIT_INIT writes.
+                  The CREDIT_INIT level follows a write one cycle after its
+                  pulse. CREDIT_INIT and GRANT_LEAD are written only while best
+                  effort is disabled and the ring has drained
+Transmit ports    ``grants`` sampled in cycle T(d) - 5 for departure slot d
+================= ==============================================================
+
+The frame counter is loaded with one of the last three frame numbers after
+the first ``rst_n``, so positions wrap at 2^16 frames early in every run. Port
+enables change only in cycle 0 of a slot.
+
+11.2 Model
+----------
+
+The model (``dv/tb/sched/eo_sched_tb_pkg.sv``) is a SystemVerilog class written
+from the interface specification. It keeps req, grant and the baseline flag of
+every pair, the credit baseline and pool of every port, and the updates that
+wait for their slot. Each update carries its effect cycle e, which is v + 2 for
+a header valid in cycle v, the pulse cycle for a refund, and the pulse cycle
+plus one for a CREDIT_INIT write or BE_RESET. In cycle c(t) the model applies,
+in this order:
+
+* every waiting update with e <= c(t) - 2, in order of e and, within one cycle,
+  register writes, then header updates, then refunds,
+* the grants of the slot before, where a grant to an input reset in this window
+  takes its credit and leaves the grant count alone,
+* the wrapped wavefront matching of slot t from diagonal t mod PORTS.
+
+The header fields of slot t are taken from the state after the grants of slot
+t are applied, which is the state used for slot t + 1. The testbench runs two
+copies of the model. The reference copy makes its own grants and gives every
+expected value. The shadow copy takes the unit's grants from the strobe and is
+used for the direct checks of section 11.3, so those checks hold for any legal
+matching.
+
+11.3 Checks
+-----------
+
+The checks are listed in the following table.
+
+======================== ===================================================
+Check                    Rule
+======================== ===================================================
+Header fields            RV, GR, port, count and lead of every port in every
+                         departure slot equal the model. Port and count are
+                         compared where RV or GR is set, lead where RV is set
+Strobe                   Exactly in cycle 3 of every timer slot from the first
+                         departure with a processed slot. A strobe for an
+                         earlier departure carries neither RV nor GR
+Ring entries             Valid and select of every output equal the model in
+                         cycle T(t) + 35
+Legal grants             Every grant of the unit is a requested pair of the
+                         shadow, so it is free, not in a control slot, on
+                         schedulable ports, with best effort enabled, a
+                         baseline, an outstanding count and credit. A pair
+                         with one outstanding cell is never granted again
+                         before its request count moves
+Matching                 At most one grant per input and per output. Maximal,
+                         so no requested pair has both ports unmatched
+Round robin              Every requested pair on the start diagonal is granted
+Fairness bound           A pair requested in every data slot of 2 x PORTS
+                         consecutive slots is granted in one of them
+Pools                    ``credit_pool`` never exceeds CREDIT_INIT, and equals
+                         the model whenever the port has been quiet for 24
+                         cycles
+Error pulses             One ``request_error`` or ``credit_error`` pulse per
+                         ignored update or clamp, 1 to 24 cycles after the
+                         update's interface cycle, and no other pulse
+RING_EMPTY               Equal to the model outside the windows of section
+                         9.4, and set at the latest 8 x G + 52 cycles after
+                         best effort is disabled
+Timer                    The timer cycle equals the testbench count
+======================== ===================================================
+
+A run fails when any check fails, when the strobe, ring or pool check never
+ran, or when no grant was made.
+
+The fairness bound follows from the arbiter. Pair (i, j) lies on diagonal
+(j - i) mod PORTS, which is the start diagonal once in every PORTS slots. CONTROL
+is a multiple of 2 x PORTS in both builds, so at most one of two consecutive
+start slots of a diagonal is a control slot. The contention runs report the
+longest wait and the spread of grants per pair.
+
+11.4 Tolerances and stimulus rules
+----------------------------------
+
+The specification does not fix the cycles in the following table, so the
+checks allow the window given.
+
+=========================== ====================================================
+Item                        Window
+=========================== ====================================================
+Error pulses                1 to 24 cycles after the header valid cycle or
+                            the refund cycle
+RING_EMPTY falling          c(t) + 2 to c(t) + 11 for a slot with a grant
+RING_EMPTY rising           T(t) + 34 to T(t) + 35 for the last grant in the
+                            ring
+Pool after CREDIT_INIT      16 cycles in which the pool may still exceed a
+                            lowered CREDIT_INIT
+Pool comparison             Only after 24 cycles without an update, refund or
+                            grant of the port
+=========================== ====================================================
+
+The stimulus keeps the following rules, each because the result would depend
+on an order the testbench does not aim at:
+
+* A CREDIT_INIT write or BE_RESET never shares its effect cycle with a header
+  update or refund of the same port. Refunds are moved one cycle instead.
+* Headers of one port are at least BEATS cycles apart (8 in the production
+  build, 2 in the proof build).
+* Faulty headers are sent on purpose: a request count moved backward, a
+  request count that leads the grant count by 2^15 or more, a credit count
+  moved backward, a credit excess, both a request and a credit fault in one
+  header, and at the proof size a request for an output above PORTS - 1.
+
+11.5 Runs
+---------
+
+``make sched-test`` builds the testbench at both sizes and runs the cases in
+the following table, each with its own seed. It prints the number of runs
+passed and failed and fails if any run fails.
+
+====================== ====== ====== =================================================
+Run                    Size   Slots  Stimulus
+====================== ====== ====== =================================================
+``random_1`` to ``_3`` full   8,000  Random header cycles, bursts, lost grants, absent
+                                     cells, faults and excess credits, port toggles,
+                                     random BE_RESET, random G, a mid-run drain with
+                                     new pools and a new G, four calendars
+``line_card_1``        full   8,000  Consistent line cards at G = 16
+``lead_min_1``         full   8,000  G = 2, then a drain and G = 57
+``lead_max_1``         full   8,000  G = 57, then a drain and G = 2
+``contention_1``       full   4,000  Every pair backlogged with large pools, free and
+                                     alternating-half calendars, shares reported
+``best_effort_1``      full   8,000  Best effort disabled in mid-run with the ring
+                                     draining, a credit clamp followed within a few
+                                     cycles by a lower CREDIT_INIT, every CREDIT_INIT
+                                     rewritten, line card
+                                     0 with 100 cells for output 3 and 40,000 for
+                                     output 5 reset by BE_RESET, then BE_RESET of
+                                     every third port
+``ports_1``            full   8,000  Ports disabled or in port reset at random, then
+                                     the last port held in port reset with grants in
+                                     the ring
+``reset_1``            full   8,000  Three ``rst_n`` pulses in mid-traffic, each
+                                     followed in its first cycle by a CREDIT_INIT
+                                     write, a BE_RESET and two header updates
+``errors_1``           full   6,000  A queue of 40,000 cells, request counts 2^15
+                                     ahead of the grant count (refused) and 2^15 - 1
+                                     (taken), a request count 2^15 behind, credit
+                                     steps of 2^15 (refused) and 2^15 - 1 (clamped),
+                                     then random faults
+``proof_*``            proof  8,000  The random (seeds 1 and 2), line card,
+                       to            contention, best effort, reset and errors
+                       20,000        stimulus at the proof size
+====================== ====== ====== =================================================
+
+11.6 Limits
+-----------
+
+The following points are not covered by this testbench:
+
+* The calendar store, receive ports, crossbar and registers are played by the
+  testbench from their interface descriptions. Their own timing is checked by
+  the top-level cases, not here.
+* A CREDIT_INIT write or BE_RESET never shares its effect cycle with another
+  update of the same port, so the order within one cycle is specified but not
+  exercised.
+* Pools are compared with the model only after 24 quiet cycles. In between,
+  only the CREDIT_INIT bound is checked.
+* Error pulses of updates still in flight when ``rst_n`` is asserted are not
+  checked, because the reset discards them.
+* A request for an output above PORTS - 1 can only be sent at the proof size,
+  because the port field has five bits.
+* Best effort is enabled 2 x PORTS slots after the links come up. A line card
+  re-requests after a baseline only when a GR refresh reaches it, and an input
+  granted in every slot sends no refresh, so a pair baselined after its input
+  became busy would stay idle. The runs therefore do not measure recovery from
+  that state.
+* The fill of free pairs (target 4) is measured at the top level, not here.

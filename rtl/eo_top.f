@@ -1,5 +1,6 @@
 rtl/eo_pkg.sv
 rtl/eo_spread_pkg.sv
+rtl/eo_csr_pkg.sv
 rtl/eo_timer_if.sv
 rtl/eo_port_ctrl_if.sv
 rtl/eo_event_if.sv
@@ -25,13 +26,21 @@ rtl/eo_tx_port.sv
 rtl/eo_tx_bank.sv
 rtl/eo_engine_check.sv
 rtl/eo_engine_min_tree.sv
+rtl/eo_engine_search.sv
+rtl/eo_engine_pairs.sv
+rtl/eo_engine_bitsets.sv
 rtl/eo_schedule_engine.sv
 rtl/eo_perm_fifo.sv
 rtl/eo_slot_spreader.sv
 rtl/eo_schedule_unit.sv
 rtl/eo_counters.sv
 rtl/eo_interrupts.sv
+rtl/eo_csr_decode.sv
 rtl/eo_csr.sv
+rtl/eo_sched_input.sv
+rtl/eo_sched_wavefront.sv
+rtl/eo_sched_ring.sv
+rtl/eo_credit_scheduler.sv
 rtl/eo_top.sv
 rtl/eo_top_checker.sv
 rtl/eo_rx_port_checker.sv
@@ -41,4 +50,7 @@ rtl/eo_tx_port_checker.sv
 rtl/eo_schedule_engine_checker.sv
 rtl/eo_slot_spreader_checker.sv
 rtl/eo_schedule_unit_checker.sv
+rtl/eo_decomposition_checker.sv
 rtl/eo_csr_checker.sv
+rtl/eo_credit_scheduler_checker.sv
+rtl/eo_credit_grant_checker.sv

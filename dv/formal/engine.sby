@@ -1,0 +1,39 @@
+# ----------------------------------------------------------------------------
+# engine.sby : schedule unit decomposition proofs, bounded
+# ----------------------------------------------------------------------------
+
+[tasks]
+table
+small
+over
+
+[options]
+mode bmc
+table: depth 520
+small: depth 130
+over: depth 70
+
+[engines]
+abc bmc3
+
+[script]
+table: read_slang --no-synthesis-define -DFORMAL -G SOURCE=2 -G PORTS=4 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+small: read_slang --no-synthesis-define -DFORMAL -G SOURCE=0 -G PORTS=2 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+over: read_slang --no-synthesis-define -DFORMAL -G SOURCE=1 -G PORTS=4 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+prep -top eo_engine_formal
+
+[files]
+rtl/eo_pkg.sv
+rtl/eo_spread_pkg.sv
+rtl/eo_engine_host_if.sv
+rtl/eo_cal_write_if.sv
+rtl/eo_perm_if.sv
+rtl/eo_ram_1r1w.sv
+rtl/eo_engine_check.sv
+rtl/eo_engine_min_tree.sv
+rtl/eo_schedule_engine.sv
+rtl/eo_perm_fifo.sv
+rtl/eo_slot_spreader.sv
+rtl/eo_schedule_unit.sv
+rtl/eo_decomposition_checker.sv
+dv/formal/eo_engine_formal.sv

@@ -61,18 +61,44 @@ issues).
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after installing its
-prerequisites. It runs the targets below and closes with `N passed, N failed`.
+prerequisites (ccache with apt, numpy with pip). It runs the targets below
+and closes with `N passed, N failed`. All steps run in one make with
+`CI_JOBS` jobs (8 by default), so testbench builds, cases, unit testbench
+runs and mutants share the cores, and the C++ compiles of every Verilator
+build take their jobs from the same pool. `CI_COVERAGE=1` adds
+`make coverage` and `CI_FORMAL=1` adds `make formal`. Both are off until
+every unit runs at the top level.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the element at production and proof size |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make test` | Model self-tests, the schedule unit testbench and the top-level cases |
+| `make test` | Model self-tests, targets 2 and 3 on the reference model, the schedule unit testbench and the top-level cases |
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
+| `make coverage` | Line, branch and cover point coverage of the RTL over the top-level cases and unit testbenches |
+| `make mutants-lines` | Finds the line of every mutant by its text, without building |
+| `make mutants-draw-credit` | Draws the credit scheduler's four mutants and searches their catching tests (once) |
 | `make formal` | SymbiYosys proofs at proof size |
-| `make spacing` | Target 3 on the reference model (outside `make ci`) |
+| `make spacing` | Target 3 on the reference model with every miss listed (the summary also runs in `make test`) |
 | `make engine-spacing` | Target 3 on the RTL engine, 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports) |
+
+`make coverage` builds the testbenches with `COVERAGE=1`, runs the cases of
+`dv/tests.mk` and the unit testbench runs, merges their data with
+`verilator_coverage` and reports the lines and branches (if and else arms,
+case items) of `rtl/` without the bound checkers. It fails below 90 % of
+lines or of branches. Every exclusion is listed with its reason in
+`dv/coverage/exclusions.tsv`. The per-file table, the missed lines and
+branches, the cover points and annotated sources are written to
+`build/coverage`.
+
+The mutants of `dv/mutants/mutants.tsv` are deliberate test bugs. The
+runner finds a mutant's line by its text, and the recorded line number only
+picks the nearest of several matches, so edits above the line do not break
+a row. A row whose text is no longer in its file fails with `line gone`. A
+row leaves the table only when it does not build or its line is gone, and
+later draws only add rows. A row's test may move to a faster test only when
+that test kills it, and the table then names the new test.
 
 ## Measured results
 
@@ -82,9 +108,9 @@ named in each row. Targets are the element's requirements.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over 479,484 reserved cells in 16 cases at full size, including the skew limit, switchovers and engine calendars | `make test` (top-level cases) |
-| Permutations, full 32 x 32 demand | at most 994 | at most 623 (seeds 1 to 10), 584 to 636 over 200 matrices | `make engine-test`, `make engine-spacing` |
-| Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 15,306 | `make engine-test` |
-| Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 92.348 % (missed, misses listed per row) | `make engine-spacing` (RTL), `make spacing` (model) |
+| Permutations, full 32 x 32 demand | at most 994 | at most 115 on the RTL engine (seeds 1 to 10), 109 to 118 over 200 matrices | `make engine-test`, `make engine-spacing` |
+| Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 30,478 from start to the last shadow write on the RTL engine (seeds 1 to 10), 29,052 to 30,857 over 200 matrices | `make engine-test`, `make engine-spacing` |
+| Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % (202,121 of 204,800) on the RTL engine and on the reference model, seeds 1 to 200, misses listed per row | `make engine-spacing` (RTL), `make spacing` (model, summary also in `make model-test`) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 122,799 cells, 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
@@ -102,10 +128,10 @@ Each entry below is a missing feature, a missed target or a test that fails.
   CREDIT_POOL reads zero, and target 4 is not measured. The case
   `credit_pool` fails for this reason and is reported by `make ci` without
   failing it.
-- Target 3 is missed: 92.348 % of connections have no gap above
-  2 x 1,008 / k, against 95 %. Two walk-back rules were measured (least D'
-  at 89.991 % and the shorter-piece rule now specified at 92.348 %), and no
-  rule within the specified algorithm reached 95 %.
+- The synthesis figures above predate the power-of-two level engine. Its
+  pair RAM is now 32 column banks of 32 x 30 bits, which fall below the
+  macro threshold of the RAM wrapper and map to flops, and `make synth` has
+  not been rerun since.
 - The case `interrupts` fails: `irq` rises one cycle later than the
   specification gives after SWITCH_DONE, SWITCH_MISSED and PORT_ALARM are
   set by their events (three cycles after the event instead of two). The
