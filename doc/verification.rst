@@ -558,7 +558,11 @@ checked through the ``off`` and ``tx`` records of the model.
 -----------
 
 The results with the full-size testbench (``make build/results/full/NAME.log``)
-are given in the following table.
+are given in the following table. They were measured with the testbench and
+RTL of commit 30f148d, before the credit scheduler and the registered deskew
+pins were merged. Both failures are RTL faults. Their fixes (the receive
+valid taken with the port state of its pin cycle, and status bits visible
+from the cycle after their event) are not in that RTL.
 
 ======================== ======= ==============================================
 Case                     Result  Reason
