@@ -558,12 +558,12 @@ checked through the ``off`` and ``tx`` records of the model.
 -----------
 
 The results with the full-size testbench (``make build/results/full/NAME.log``)
-are given in the following table. The four cases of section 6.4 were run on
-the element with the credit scheduler and the registered deskew pins (commit
-9c2c9b0), the five cases below them before those were added (commit
-30f148d), and the counts agree in both. Both failures are RTL faults. Their
-fixes (the receive valid taken with the port state of its pin cycle, and
-status bits visible from the cycle after their event) are not in that RTL.
+are given in the following table. Every case was run on the element with
+the credit scheduler and the registered deskew pins (commit 9c2c9b0) and
+before those were added (commit 30f148d), with the same results. Both
+failures are RTL faults. Their fixes (the receive valid taken with the port
+state of its pin cycle, and status bits visible from the cycle after their
+event) are not in that RTL.
 
 ======================== ======= ==============================================
 Case                     Result  Reason
