@@ -8,7 +8,7 @@ from eo_ref_model import (INT_PORT_ALARM, INT_SWITCH_DONE, INT_SWITCH_MISSED, RE
                           REG_SWITCH_FRAME, STATUS_SKEW_LATE, STATUS_SYNC, SWITCH_COMMIT)
 
 SEED = 115
-SIZES = ("full",)
+SIZES = ("full", "proof")
 
 LATE_PORT = 17
 LATE_SLOTS = 4
@@ -73,24 +73,22 @@ def build(b):
     late_start = b.worst // 8 + 2 * control
     late_start += 4 - late_start % control if late_start % control < 4 else 0
     late = [late_start + k for k in range(LATE_SLOTS)]
-    delay = b.epoch.links.get(LATE_PORT, 0)
+    late_port = LATE_PORT % sizes.ports
+    delay = b.epoch.links.get(late_port, 0)
 
     def special(port, slot_index):
-        if port == LATE_PORT and slot_index in late:
+        if port == late_port and slot_index in late:
             return []
         return None
 
-    last = first + sizes.slots // 2
-    b.traffic(sync, last, special=special)
-    b.check(first - control, last)
 
     # Cells of slot t - 4 sent in the time of slot t arrive 32 cycles late
     pin = None
     for slot_index in late:
         stamp = slot_index - 4
-        cycle = slot_index * 8 + model.WINDOW_OFFSET + b.offsets[LATE_PORT]
+        cycle = slot_index * 8 + model.WINDOW_OFFSET + b.offsets[late_port]
         b.epoch.cells.append(model.Cell(
-            port=LATE_PORT, cycle=cycle - delay, type=model.TYPE_TDM, flags=0,
+            port=late_port, cycle=cycle - delay, type=model.TYPE_TDM, flags=0,
             tag=int(b.rng.integers(1, 1 << 24)), frame=b.frame_number(stamp),
             slot=stamp % sizes.slots))
         pin = cycle if pin is None else pin
@@ -98,17 +96,18 @@ def build(b):
     b.irq_at(pin + 3, 1)
 
     after = (late[-1] + 8) * 8
-    b.read(REG_PORT_STATUS + 4 * LATE_PORT, mask=0xF, value=STATUS_SYNC | STATUS_SKEW_LATE,
+    b.read(REG_PORT_STATUS + 4 * late_port, mask=0xF, value=STATUS_SYNC | STATUS_SKEW_LATE,
            cycle=after, label="skew alarm")
     b.read(REG_INT_STATUS, mask=INT_PORT_ALARM, value=INT_PORT_ALARM)
     b.write(REG_INT_STATUS, INT_PORT_ALARM, label="PORT_ALARM is cleared only through PORT_STATUS")
     b.irq_after(2, 1)
     b.read(REG_INT_STATUS, mask=INT_PORT_ALARM, value=INT_PORT_ALARM)
-    b.write(REG_PORT_STATUS + 4 * LATE_PORT, STATUS_SKEW_LATE, label="alarm cleared")
+    b.write(REG_PORT_STATUS + 4 * late_port, STATUS_SKEW_LATE, label="alarm cleared")
     b.irq_after(1, 1)
     b.irq_after(2, 0)
-    b.read(REG_PORT_STATUS + 4 * LATE_PORT, mask=0xF, value=STATUS_SYNC)
+    b.read(REG_PORT_STATUS + 4 * late_port, mask=0xF, value=STATUS_SYNC)
     b.read(REG_INT_STATUS, value=0)
-    if b.worst >= last * 8:
-        raise ValueError("accesses run past the checked traffic")
+    last = max(first + sizes.slots // 2, b.worst // 8 + 16)
+    b.traffic(sync, last, special=special)
+    b.check(first - control, last)
     b.finish()
