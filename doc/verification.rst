@@ -396,6 +396,7 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ======================== ========== ========= ======== ======== ======== ========
 ``basic``                65,616     9,103     0        38,586   34,533   1,121
 ``basic`` (proof)        976        36        0        72       205      29
+``interrupts`` (proof)   2,056      52        2        473      227      0
 ``full_port``            25,176     1,399     0        4,386    38,045   1,121
 ``skew_limit``           29,800     1,952     0        18,733   21,618   1,121
 ``switch_last_slot``     50,776     3,278     1        42,675   29,293   0
@@ -527,12 +528,12 @@ Case                     Checks
                          written data and read back, 96 exact clears spread
                          over every phase of the slot, each followed by two
                          reads, and a last read of every counter
-``interrupts``           SWITCH_DONE, SWITCH_MISSED and PORT_ALARM set by their
-                         event with ``irq`` one cycle behind INT_STATUS,
-                         writing 0 keeps a bit, write 1 to clear, a bit set
-                         while disabled raises ``irq`` when enabled, PORT_ALARM
-                         not cleared through INT_STATUS and cleared through
-                         PORT_STATUS
+``interrupts``           Full and proof size. SWITCH_DONE, SWITCH_MISSED and
+                         PORT_ALARM set by their event with ``irq`` one cycle
+                         behind INT_STATUS, writing 0 keeps a bit, write 1 to
+                         clear, a bit set while disabled raises ``irq`` when
+                         enabled, PORT_ALARM not cleared through INT_STATUS
+                         and cleared through PORT_STATUS
 ``reset_first_access``   Eight port resets under traffic whose releases fall
                          in the eight phases of the slot, each with an access
                          in the first cycle after it ends, a best-effort reset
@@ -572,7 +573,9 @@ Case                     Result  Reason
 ``counters_clear``       Pass    768 counter reads exact
 ``interrupts``           Fail    ``irq`` rises one cycle late after SWITCH_DONE,
                                  SWITCH_MISSED and PORT_ALARM. The 17 checks
-                                 after register writes pass
+                                 after register writes pass. The proof-size
+                                 build fails the same three checks, and passes
+                                 with the fixed interrupt RTL
 ``reset_first_access``   Fail    A header beat presented in the cycle before
                                  PORT_RESET takes effect is not counted in
                                  RX_GOOD (ports 8, 14 and 25). The header beat
@@ -613,7 +616,7 @@ The generator writes every case at one size into a folder:
    python3 dv/model/eo_gen_cases.py --out build/cases_proof --size proof
    python3 dv/model/eo_gen_cases.py --out build/cases --case drain
 
-Only ``basic`` has a proof-size build. The output depends only on the seeds.
+Only ``basic`` and ``interrupts`` have a proof-size build. The output depends only on the seeds.
 ``python3 dv/model/eo_ref_model.py --selftest`` checks the CRC against its
 check value and the scalar and vector forms of the payload function.
 

@@ -30,7 +30,7 @@ CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
                  be_half_calendar be_long_queue be_rebaseline be_port_reset be_idle_crc \
                  be_lead be_lost_grant \
                  counters_rate counters_clear interrupts reset_first_access
-CASES_PROOF   ?= basic
+CASES_PROOF   ?= basic interrupts
 
 TB_VERILATOR_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ps/1ps --assert -Wall \
                       --x-initial unique --x-assign unique \

@@ -132,10 +132,10 @@ Each entry below is a missing feature, a missed target or a test that fails.
   pair RAM is now 32 column banks of 32 x 30 bits, which fall below the
   macro threshold of the RAM wrapper and map to flops, and `make synth` has
   not been rerun since.
-- The case `interrupts` fails: `irq` rises one cycle later than the
-  specification gives after SWITCH_DONE, SWITCH_MISSED and PORT_ALARM are
-  set by their events (three cycles after the event instead of two). The
-  `irq` timing after register writes is as specified.
+- The case `interrupts` fails at both sizes: `irq` rises one cycle later
+  than the specification gives after SWITCH_DONE, SWITCH_MISSED and
+  PORT_ALARM are set by their events (three cycles after the event instead
+  of two). The `irq` timing after register writes is as specified.
 - The case `reset_first_access` fails: a header beat presented in the cycle
   before PORT_RESET takes effect is not counted in RX_GOOD, although the
   port is still active in that cycle.
