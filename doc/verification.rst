@@ -52,26 +52,42 @@ therefore writes every data row before its first switch.
 2.2 Build switches
 ------------------
 
-The credit scheduler is not built yet. Each unit that was added late is a
-switch at the top of the model, so the expectations change in one place when
-the unit is added. The switches are listed in the following table.
+Each unit that was added late is a switch at the top of the model, so the
+expectations change in one place when the unit is added. The switches are
+listed in the following table.
 
 =================== ======= ===================================================
 Switch              Value   Effect while clear
 =================== ======= ===================================================
-scheduler_built     False   No grant exists. Every free output sends idle, RV
+scheduler_built     True    No grant exists. Every free output sends idle, RV
                             and GR are clear, and port, count, credit and lead
                             of every transmit header are zero
 engine_built        True    ENGINE_STATUS, ENGINE_CYCLES and PERM_COUNT read
                             zero, ENGINE_CTRL.START and every DEMAND access
                             are refused
 counters_built      True    Every COUNTER access is refused. While set, a
-                            counter access completes and its value is not
-                            checked
+                            counter access completes, and its value is
+                            checked by the counter monitor of section 6,
+                            not by the model
 =================== ======= ===================================================
 
 With a switch set, the model refuses to write a case that needs the missing
 behaviour (best effort, an engine run, a counter value) rather than guess it.
+
+With the scheduler built, the model keeps the request baseline of every pair
+from the receive headers with RV set, and applies the best-effort resets
+from the register writes. A header update counts for departure slot d when
+its beat 0 reaches the pins by cycle T(d - 2), and a best-effort reset when
+it takes effect by cycle T(d - 2) + 4, which is the update timing of the
+state used for slot d + G + 1. A pair that has a baseline is
+refreshed with GR and the count of that baseline, because no grant exists
+outside a best-effort epoch, and a pair that waits sends neither GR nor a
+port or count. A slot whose baseline depends on where a reset falls inside
+its effect interval is marked ``any``. A header with a nonzero credit count
+stops the generator outside a best-effort epoch, because every credit would
+exceed the pool and raise the credit alarm. CTRL with ENABLE and BE_ENABLE
+both set also stops it outside a best-effort epoch, and either bit alone
+cannot lead to a grant.
 
 2.3 Undecided cycles
 --------------------
@@ -162,7 +178,7 @@ one frame before the cut-off. The stimulus gives the latest decision, the
 cut-off and the margin in a comment. A case that switches to an engine
 calendar therefore runs for more than 300,000 cycles.
 
-The audit of section 6 rebuilds the calendar of an accepted START from the
+The audit of section 7 rebuilds the calendar of an accepted START from the
 accepted DEMAND writes with the schedule engine reference model, and an
 accepted ABORT leaves that shadow unknown.
 
@@ -194,9 +210,11 @@ The records of NAME.stim have the following fields.
    link PORT DELAY
    cell PORT CYCLE TYPE FLAGS TAG FRAME SLOT RPORT COUNT CREDIT ERR
    junk PORT CYCLE COUNT SEED
-   apb CYCLE W ADDR DATA MASK RESP [exact]
-   apb CYCLE R ADDR DATA MASK RESP [exact]
+   apb CYCLE W ADDR DATA MASK RESP REG [exact]
+   apb CYCLE R ADDR DATA MASK RESP REG [exact]
    irqwait CYCLE_LIMIT
+   irq CYCLE LEVEL
+   irqafter DELAY LEVEL
 
 Their meaning is given in the following table.
 
@@ -220,6 +238,9 @@ apb         One access. The driver starts its setup phase in the first idle
 irqwait     The driver waits for ``irq`` and starts the next access in the
             cycle after it rises, failing if ``irq`` stays low past
             CYCLE_LIMIT
+irq         ``irq`` must be LEVEL in CYCLE
+irqafter    ``irq`` must be LEVEL in the cycle DELAY cycles after the
+            completion of the access on the line before
 =========== ===================================================================
 
 The ERR field of a cell is ``none``, ``crc`` (both CRC bytes inverted) or
@@ -227,7 +248,9 @@ The ERR field of a cell is ``none``, ``crc`` (both CRC bytes inverted) or
 K). Payload bytes come from the payload function of (PORT, FRAME, SLOT, TAG).
 
 An APB record is issued in file order by one driver with PSTRB 0xF and PPROT
-0. RESP is ``ok`` or ``err``, the expected PSLVERR. A read passes when
+0. RESP is ``ok`` or ``err``, the expected PSLVERR. REG names the register
+(section 6.1), and the driver places the address of that name in the C
+register header on the bus. A read passes when
 (PRDATA & MASK) equals DATA, and a write ignores MASK. A refused read expects
 zero.
 
@@ -300,7 +323,9 @@ The cases are listed in the following table.
 Case                     Sizes      Checks                                               Review item
 ======================== ========== ==================================================== ==============
 ``basic``                full,      Random calendar with about 60 % reserved, random     DR-8 (proof)
-                         proof      link offsets 0 to 24, two frames after the switch
+                         proof      link offsets 0 to 24, two frames after the switch,
+                                    RV counts in every TDM cell after the switch and
+                                    the GR refresh of every pair
 ``full_port``            full       Output 0 from one input in all 1,008 data slots
                                     beside sparse outputs
 ``skew_limit``           full       Links at offsets 0 and 24 in one run, a link at      DR-1
@@ -341,8 +366,9 @@ Case                     Sizes      Checks                                      
                                     the engine and the credit scheduler
 ``credit_pool``          full       CREDIT_POOL follows a CREDIT_INIT write and a
                                     best-effort reset, with reserved traffic on a
-                                    small calendar (fails until the credit scheduler
-                                    is built)
+                                    small calendar. TDM cells carry RV counts, and a
+                                    best-effort reset of port 2 under them
+                                    re-baselines the GR refresh of input 2
 ``engine_switch``        full       Random full demand (seed 7) written through DEMAND,
                                     START, ENGINE_DONE by ``irqwait``, ENGINE_STATUS,
                                     PERM_COUNT, ENGINE_CYCLES below 2^19 and
@@ -370,24 +396,30 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ======================== ========== ========= ======== ======== ======== ========
 ``basic``                65,616     9,103     0        38,586   34,533   1,121
 ``basic`` (proof)        976        36        0        72       205      29
+``interrupts`` (proof)   2,056      52        2        473      227      0
 ``full_port``            25,176     1,399     0        4,386    38,045   1,121
-``skew_limit``           24,656     1,664     0        18,733   21,618   1,121
+``skew_limit``           29,800     1,952     0        18,733   21,618   1,121
 ``switch_last_slot``     50,776     3,278     1        42,675   29,293   0
 ``switch_wrap``          32,848     1,667     1        39,006   34,114   1,248
 ``drain``                36,952     3,271     6        28,648   20,792   0
-``crc_delineation``      24,656     1,644     0        22,185   18,166   1,121
-``gap``                  24,656     1,682     0        22,179   18,172   1,121
-``port_reset``           20,568     1,663     0        11,157   12,802   1,157
-``rst_n``                39,515     3,337     1        14,942   25,218   1,632
+``crc_delineation``      29,800     1,932     0        22,185   18,166   1,121
+``gap``                  29,800     1,970     0        22,179   18,172   1,121
+``port_reset``           25,712     1,951     0        11,157   12,802   1,157
+``rst_n``                44,659     3,625     1        14,942   25,218   1,632
 ``registers``            18,520     1,802     62       4,953    9,671    0
 ``engine_switch``        4,046,928  1,068     0        60,882   12,230   1,184
 ``engine_full_port``     4,039,256  1,066     0        1,665    35,231   0
 ``engine_demand_error``  72,528     3,870     2        134,481  91,823   0
 ``engine_busy_rules``    4,145,752  1,084     6        34,272   2,624    0
+``counters_rate``        43,816     3,036     0        64,503   46,953   0
+``counters_clear``       37,744     2,801     0        53,356   33,812   0
+``interrupts``           20,568     1,671     2        9,804    8,660    0
+``reset_first_access``   46,651     4,024     0        34,924   24,038   84
 ======================== ========== ========= ======== ======== ======== ========
 
 Most ``any`` records lie in the first slots of an epoch, where the enables of
-32 ports follow one another without exact cycles.
+32 ports follow one another without exact cycles. The counter, interrupt and
+reset cases are described in section 6.
 
 5 Target 1
 ==========
@@ -401,7 +433,179 @@ the pins. It prints ``target1: N reserved cells, latency min A max B cycles``
 and fails unless A and B are both 48. The cases ``skew_limit``,
 ``switch_last_slot`` and ``switch_wrap`` carry the limit cases.
 
-6 Generator
+6 Counter, Interrupt and Reset Checks
+=====================================
+
+6.1 Register header
+-------------------
+
+The testbench takes every register address from the C register header. The
+generator writes the name of the register after each ``apb`` record (``CTRL``,
+``PORT_CTRL.5``, ``COUNTER.3.TX_DATA``, or ``-`` for an address that is meant
+to be unmapped). A DPI-C file compiled from the header
+(``dv/tb/eo_regs_dpi.c``) returns the address of the name, with the counter
+index taken from the header as well, and the driver places that address on
+the bus. When it differs from the address that the model wrote, the run stops
+at that stimulus line, so a wrong offset, stride or counter index in the
+header fails every case that accesses the register. Every register of the
+map and every counter name is accessed by at least one full-size case. A
+proof-size run with PORT_STATUS moved by four bytes in a copy of the header
+stopped at the first PORT_STATUS record. The counter monitor
+decodes the bus with the same header addresses and fields. The fields and
+counter indices of the header were also compared by reading with sections
+10.2 and 11 of the Interface Specification, and they agree.
+
+6.2 Counter monitor
+-------------------
+
+The counter monitor (``dv/tb/eo_counter_monitor.sv``) counts every event on
+its own from the pins and from the accepted APB writes, and never from the
+model or from signals inside the element. The sources are listed in the
+following table.
+
+======================== =====================================================
+Counter                  Counted from
+======================== =====================================================
+RX_GOOD, RX_CRC_ERROR,   HUNT, PRESYNC and SYNC run over the valid beats at the
+DELINEATION_LOSS         receive pins, with the CRC of every beat recomputed
+RX_DROP                  Type, window and duplicate checks of every accepted
+                         cell, from its header, the frame timer and four
+                         deskew tags, and a missing beat of a stored cell
+TX_DATA, TX_IDLE         Type field of beat 0 at the transmit pins
+MISSING                  An idle cell, or no cell, at the transmit pins in a
+                         slot whose source row reserves the output, from a
+                         calendar mirror built from the accepted CAL_DATA,
+                         CAL_ACCESS, SWITCH_FRAME and SWITCH_CTRL accesses
+UNUSED_GRANT,            Zero while CTRL.BE_ENABLE has never been set and no
+REQUEST_ERROR            good header has carried RV or CV in the epoch,
+                         otherwise not checked
+======================== =====================================================
+
+CTRL, PORT_CTRL and FRAME_LOAD writes change the monitor's state in the cycle
+after they complete. Every counter read is compared at the end of its epoch
+with the count rule of section 11.1 of the Interface Specification, so an
+event counted before its cell reaches the pins is still placed correctly.
+The value must be exact. An event whose existence the monitor cannot decide
+widens the expected value to a range: a slot with ``tx_valid`` low at an
+output that a calendar may reserve, or a row that the schedule engine wrote.
+The receive counters of a port that is disabled after traffic are not
+checked, because the specification does not give the state it keeps. Every
+run prints ``counters: N reads checked, M not checked`` and the number of
+header beats that met the first cycle after a port reset. With
+``+counter_diag`` it also prints, per group of counters, the range of pin to
+read and pin to count delays that explains every read.
+
+6.3 Interrupt checks
+--------------------
+
+``irq`` is checked in exact cycles by the ``irq`` and ``irqafter`` records of
+section 3.2. The model checks the level of every ``irqafter`` record from
+INT_STATUS and INT_ENABLE after the access before it, with PORT_ALARM decided
+from the receive side. Absolute ``irq`` records are placed by the case from
+its own plan of the swap cycle, of the cycle in which an exact arm is decided
+or of the pin cycle of a late cell. ``+irq_trace`` prints every edge of
+``irq``.
+
+6.4 Cases
+---------
+
+The cases of this section are listed in the following table. Each is run
+like every other case of section 4.
+
+======================== ====================================================
+Case                     Checks
+======================== ====================================================
+``counters_rate``        Full-rate traffic on every port with CRC errors, a
+                         delineation loss and recovery, unknown types, a late
+                         and an early link, gaps, duplicates, idle cells and
+                         an input that leaves every third slot empty. 400
+                         exact reads of one counter every 19 cycles and two
+                         runs of 200 every 23 cycles, which meet every phase
+                         of any flush period up to 400 cycles that 19 does
+                         not divide (DR-11), then two reads of every counter
+                         of every port
+``counters_clear``       Every counter cleared under traffic with nonzero
+                         written data and read back, 96 exact clears spread
+                         over every phase of the slot, each followed by two
+                         reads, and a last read of every counter
+``interrupts``           Full and proof size. SWITCH_DONE, SWITCH_MISSED and
+                         PORT_ALARM set by their event with ``irq`` one cycle
+                         behind INT_STATUS, writing 0 keeps a bit, write 1 to
+                         clear, a bit set while disabled raises ``irq`` when
+                         enabled, PORT_ALARM not cleared through INT_STATUS
+                         and cleared through PORT_STATUS
+``reset_first_access``   Eight port resets under traffic whose releases fall
+                         in the eight phases of the slot, each with an access
+                         in the first cycle after it ends, a best-effort reset
+                         with an access right after it, ``rst_n`` in
+                         mid-traffic with a counter read in cycle 0 of the new
+                         epoch, every counter zero after ``rst_n`` and counting
+                         again
+======================== ====================================================
+
+The cases ``skew_limit``, ``crc_delineation``, ``gap``, ``port_reset`` and
+``rst_n`` end with a read of every counter of every port, so the drop, CRC
+and delineation rules of their special cells are checked against the counts
+as well.
+
+The reset checks that apply in every epoch are made by the testbench itself:
+no APB access completes while ``rst_n`` is low (a read is held on the bus
+through the reset), ``tx_valid`` is low from the second reset cycle, and
+``tx_data`` is zero with ``tx_valid`` low. ``tx_valid`` low in port reset from
+the next slot boundary and the undisturbed traffic of every other port are
+checked through the ``off`` and ``tx`` records of the model.
+
+6.5 Results
+-----------
+
+The results with the full-size testbench (``make build/results/full/NAME.log``)
+are given in the following table. Every case was run on the element with
+the credit scheduler and the registered deskew pins (commit 9c2c9b0) and
+before those were added (commit 30f148d), with the same results. Both
+failures are RTL faults. Their fixes (the receive valid taken with the port
+state of its pin cycle, and status bits visible from the cycle after their
+event) are not in that RTL.
+
+======================== ======= ==============================================
+Case                     Result  Reason
+======================== ======= ==============================================
+``counters_rate``        Pass    1,376 counter reads exact
+``counters_clear``       Pass    768 counter reads exact
+``interrupts``           Fail    ``irq`` rises one cycle late after SWITCH_DONE,
+                                 SWITCH_MISSED and PORT_ALARM. The 17 checks
+                                 after register writes pass. The proof-size
+                                 build fails the same three checks, and passes
+                                 with the fixed interrupt RTL
+``reset_first_access``   Fail    A header beat presented in the cycle before
+                                 PORT_RESET takes effect is not counted in
+                                 RX_GOOD (ports 8, 14 and 25). The header beat
+                                 in the first cycle after the release of port
+                                 28 is accepted and counted as specified
+``skew_limit``,          Pass    288 counter reads exact in each
+``crc_delineation``,
+``gap``, ``port_reset``,
+``rst_n``
+======================== ======= ==============================================
+
+6.6 Limits
+----------
+
+The following points are not covered:
+
+* Counter wrap is not reached. At one event per slot a counter needs 2^35
+  cycles (86 s of element time) to wrap, against about 50,000 cycles per case.
+* UNUSED_GRANT, REQUEST_ERROR, the CREDIT_ERROR alarm and the credit effect of
+  a best-effort reset wait for the credit scheduler. A best-effort reset is
+  only shown to leave the reserved traffic and the counters unchanged.
+* INTERNAL_ERROR cannot be raised by any legal demand. ENGINE_DONE and
+  DEMAND_ERROR are seen through ``irqwait`` in the engine cases, whose end
+  cycle is not known to the testbench.
+* Receive beats during ``rst_n`` come only from cells in flight when the
+  epoch is cut (links with 24 cycles of delay), because the stimulus drops
+  activity after the end of an epoch. After ``rst_n`` every port is disabled,
+  so a beat in the first cycle after ``rst_n`` cannot be accepted.
+
+7 Generator
 ===========
 
 The generator writes every case at one size into a folder:
@@ -412,7 +616,7 @@ The generator writes every case at one size into a folder:
    python3 dv/model/eo_gen_cases.py --out build/cases_proof --size proof
    python3 dv/model/eo_gen_cases.py --out build/cases --case drain
 
-Only ``basic`` has a proof-size build. The output depends only on the seeds.
+Only ``basic`` and ``interrupts`` have a proof-size build. The output depends only on the seeds.
 ``python3 dv/model/eo_ref_model.py --selftest`` checks the CRC against its
 check value and the scalar and vector forms of the payload function.
 
@@ -433,15 +637,15 @@ A case also states the response and read value it means to test. The
 generator stops when the model disagrees, so a mistake in a case cannot turn
 into a silently weaker check.
 
-7 Limits
+8 Limits
 ========
 
 The following points are not covered by these cases:
 
 * Partial write strobes cannot be expressed, because the stimulus always
   drives PSTRB 0xF.
-* Best effort, grants, credits and the counters wait for their units, as
-  described in section 2.2.
+* Grants and best-effort cells are checked by the best-effort scoreboard of
+  section 10, not by the model.
 * The refusals while busy and the abort fall within the first 1,336 cycles
   after START, the only span in which BUSY is certain. The abort may therefore
   come before the spreader has written a row, and the arm is not tried
@@ -453,35 +657,10 @@ The following points are not covered by these cases:
 * Reads of fields wider than their register (SWITCH_FRAME above bit 15,
   CAL_DATA bits 6:5) expect zero in the unused bits.
 
-7.1 Planned cases for the credit scheduler
-------------------------------------------
-
-The following cases are planned for the credit scheduler and wait for it.
-Each comes from a review finding whose rule is already in the interface
-specification.
-
-======================== =================================================== ========
-Case                     Check                                               Finding
-======================== =================================================== ========
-``be_half_calendar``     A legal 50 % calendar in which each half of the     SR-1
-                         inputs is free in alternate slot types, every
-                         input backlogged, at least 95 % of free pairs
-                         filled
-``be_long_queue``        A line card that reports a request count 32,768     SR-2
-                         or more ahead of the last grant count it knows is
-                         refused and counted, and the queue is served once
-                         it reports within the limit
-``be_rebaseline``        Best-effort reset while line card 0 holds counts    SR-3
-                         of 100 for output 3 and 40,000 for output 5, both
-                         queues served after the reset
-``be_port_reset``        Port reset of an output with about 26 grants in     SR-5
-                         the ring, the pool back to CREDIT_INIT once idle
-======================== =================================================== ========
-
-8 Schedule Engine Testbench
+9 Schedule Engine Testbench
 ===========================
 
-8.1 Harness
+9.1 Harness
 -----------
 
 The schedule unit has a testbench of its own (``dv/tb/engine/eo_engine_tb.sv``).
@@ -498,7 +677,7 @@ calls the check, stuffing, decomposition and spreader functions of the model
 at that size and writes the files in the production layout, with the unused
 ports left zero.
 
-8.2 Run Checks
+9.2 Run Checks
 --------------
 
 A run writes every demand entry through the demand window, reads every entry
@@ -534,7 +713,7 @@ Busy refusals     A demand write and a demand read 3 and 43 cycles after the
 Control rows are not compared, because nothing writes them and RAM contents
 are not reset.
 
-8.3 Special Cases
+9.3 Special Cases
 -----------------
 
 A demand error run is preceded by a completed run of another case. It must
@@ -556,7 +735,7 @@ row may be written twice, no write may follow the fall of busy, and neither
 a done event nor SHADOW_VALID may appear. A completed run then restarts from
 the same demand and is checked in full.
 
-8.4 Runs
+9.4 Runs
 --------
 
 ``make engine-test`` runs every case in the following table and prints the
@@ -597,7 +776,7 @@ Run                    Fault                          Error expected
                        ``row_over``
 ====================== ============================== ==========================
 
-8.5 Slot Spacing
+9.5 Slot Spacing
 ----------------
 
 ``make engine-spacing`` runs seeds 1 to 200 through the RTL with the calendar
@@ -609,7 +788,7 @@ of connections without a miss. The target fails below 95 %. A seed takes
 about 0.3 s of simulation and 0.5 s of model time, so the 200 seeds take
 under three minutes on one core and under a minute with ``make -j8``.
 
-8.6 Results
+9.6 Results
 -----------
 
 The results measured on the RTL are given in the following table.
@@ -624,7 +803,7 @@ Target 3 (seeds 1-200)    189,128 of 204,800 connections without a miss
                           (92.348 %), so target 3 is not met
 ========================= ==================================================
 
-8.7 Limits
+9.7 Limits
 ----------
 
 The following points are not covered by this testbench:
@@ -637,11 +816,192 @@ The following points are not covered by this testbench:
   not fix whether the start cycle and the last write cycle are counted.
 * A start while busy is not tested, because the registers refuse it.
 
-9 Credit Scheduler Testbench
-============================
+10 Best-Effort Traffic
+======================
 
-9.1 Harness
+10.1 Closed loop
+----------------
+
+Best effort is verified in closed loop, because the line cards react to the
+grants they receive. A case marks its epoch ``best_effort``, and the model
+then predicts every reserved output exactly (type, FS, tag, frame, slot and
+payload) but leaves the grant fields and every free output to the
+best-effort scoreboard (``dv/tb/eo_be_scoreboard.sv``). The reserved cells
+still count for target 1.
+
+Each line card (``dv/tb/eo_be_line_card.sv``) keeps one queue per output.
+Its link carries the TDM cells of the slots in which its input is reserved,
+as in every other case, and a best-effort slot in every other data slot. A
+best-effort slot leaves as a best-effort cell when the card holds a grant for
+that slot and as an idle cell otherwise. Every header the card sends carries
+RV with the request count of the next output in turn and CV with the credits
+returned by its egress. The header fields are filled in as beat 0 leaves the
+card, so TDM cells carry them too.
+
+The line card follows the rules of the interface specification, section 9.1,
+as listed in the following table.
+
+==================== =========================================================
+Event                Action of the line card
+==================== =========================================================
+Cells queued         Request count raised by the number of cells
+Grant (RV)           Best-effort cell for the queue of that output, stamped
+                     for the departure slot plus the lead of the grant
+Grant count jump     A grant count more than one above the last one known,
+                     or a refresh above it, adds the missing grants to the
+                     request count, so the stranded cells are requested again
+First count seen     Taken as the known grant count, and the jump from zero
+                     is requested again, as after a baseline
+Request report       At most 32,767 above the known grant count, except in
+                     an ``overrun`` window
+Best-effort cell     Taken by the egress of the output port, whose line card
+received             returns one credit in its next header
+==================== =========================================================
+
+10.2 Scoreboard checks
+----------------------
+
+The scoreboard watches every transmit header and applies the checks in the
+following table. A check that fails is an error of the case.
+
+======================== =====================================================
+Check                    Rule
+======================== =====================================================
+Grant                    RV and GR never together, port below PORTS, lead
+                         from 2 to 57, output not reserved in the granted
+                         slot, input free in that slot (it has a best-effort
+                         slot there), one grant per input slot and output
+                         departure
+Grant count              Each grant count one above the last one of the pair,
+                         unless grants were lost, never a step back
+Refresh                  GR for output d mod PORTS with lead 0, never a step
+                         back
+No grant fields          Port, count and lead zero when neither RV nor GR is
+                         set
+Credit field             CV set in every header, with the cumulative count of
+                         best-effort cells sent on the port
+Best-effort cell         Only in a granted slot, exactly T + 48 cycles after
+                         its stamped slot, with the tag, departure frame and
+                         slot and every payload beat of the cell sent
+No loss                  Every cell sent by a line card leaves, unless its
+                         output is off in that slot or its input is in a
+                         ``held`` port reset, which the specification makes a
+                         refunded grant
+Free output slot         Idle cell with a zero payload when no cell is due
+Credits in flight        Grants to an output, less refunds and credits
+                         returned, never above the pool of the output, except
+                         after a best-effort reset of that port
+Port reset               No grant to or from a ``held`` port decided while
+                         the reset is held
+Quiet point              No grant due, every queue empty and every credit
+                         returned in a good header
+======================== =====================================================
+
+CREDIT_POOL reads after the quiet point expect CREDIT_INIT. The model gives
+that value only after the quiet point and once the ring is empty, because
+every credit has then come back, and leaves the pool unknown otherwise.
+
+10.3 Target 4
+-------------
+
+A pair (i, j) is free in slot t when input i and output j are both free in
+the sense of the interface specification, section 9.2: row t of the active
+calendar reserves neither, the slot is not a control slot, and both ports
+are schedulable. Each input and each output carries at most one cell per
+slot, so at most min(F_in, F_out) free pairs can carry a cell in a slot with
+F_in free inputs and F_out free outputs. The fill fraction is the number of
+best-effort cells that depart in the measured slots divided by the sum of
+min(F_in, F_out) over those slots. The generator computes the sum from the
+calendar alone, and the testbench counts the cells. It prints ``target4:``
+with both numbers and the fraction and fails below 95 %.
+
+10.4 Records
+------------
+
+The stimulus of a best-effort epoch has the records in the following table
+besides those of section 3.2.
+
+================================ =============================================
+Record                           Meaning
+================================ =============================================
+best_effort                      The epoch runs in closed loop
+pool PORT SIZE                   CREDIT_INIT of the port during the traffic
+voq PORT OUTPUT CYCLE COUNT      Line card PORT queues COUNT cells for OUTPUT
+becell PORT CYCLE FRAME SLOT ERR Best-effort slot of the line card, ERR
+                                 ``none`` or ``crc``
+txerr PORT CYCLE                 The next grant-carrying cell from CYCLE on at
+                                 transmit port PORT, other than a best-effort
+                                 cell, is taken as corrupted by the line card
+overrun PORT FIRST LAST          Request reports past the limit in that span
+held PORT RESET RELEASE          Cycles of the PORT_RESET and release writes
+bereset PORT CYCLE               Cycle of a BE_RESET write
+quiet CYCLE                      Quiet point
+measure LABEL FIRST LAST SUM     Fill of the departures in FIRST to LAST
+================================ =============================================
+
+In the expectation file a free output slot is a ``be PORT CYCLE`` record,
+checked for ``tx_valid`` and the header CRC by the transmit checker and for
+everything else by the scoreboard. A reserved slot is a ``tx`` record whose
+FLAGS field is VALUE/MASK (only FS is compared) and whose RPORT, COUNT,
+CREDIT and LEAD fields are ``-``.
+
+10.5 Cases
+----------
+
+The best-effort cases are listed in the following table. Each runs at the
+full size with a pool of 64 cells per output unless stated.
+
+======================== ==================================================== =============
+Case                     Checks                                               Review item
+======================== ==================================================== =============
+``be_half_calendar``     Calendar with 16 outputs reserved from one half of   SR-1
+                         the inputs, the halves alternating by row, every
+                         input backlogged to every output (400 cells a
+                         queue, pool 96), fill over three frames (target 4)
+``be_long_queue``        33,000 cells queued at input 3 for output 7, which   SR-2
+                         are never reserved, reports past the limit for 200
+                         slots, every cell delivered (pool 96)
+``be_rebaseline``        BE_RESET of port 0 under traffic while line card 0   SR-3
+                         holds 100 cells for output 3 and 600 for output 5,
+                         re-baseline from the next headers, every cell
+                         delivered, pools back to CREDIT_INIT
+``be_port_reset``        PORT_RESET of port 9 for 30 slots while every input  SR-5, DR-7
+                         sends to output 9, other ports intact, no grant to
+                         or from port 9 while held, pools back to CREDIT_INIT
+``be_idle_crc``          Three free-slot cells of line card 6 with a bad CRC,
+                         so credits go missing until the next good header,
+                         pools back to CREDIT_INIT
+``be_lead``              GRANT_LEAD 2 under traffic, writes of 20 and 58      DR-5, DR-6
+                         refused under traffic, best effort off, ring
+                         drained, 1 refused and 57 taken, best effort on
+                         again under backlog, every cell delivered, pools
+                         back to CREDIT_INIT
+``be_lost_grant``        Three grant-carrying cells corrupted at the line     DR-7
+                         cards of ports 4, 17 and 30, the stranded cells
+                         requested again and delivered, pools back to
+                         CREDIT_INIT
+======================== ==================================================== =============
+
+10.6 Limits
 -----------
+
+The following points are not covered by the best-effort cases:
+
+* REQUEST_ERROR and UNUSED_GRANT counts are not compared, because the model
+  does not track grants. ``be_long_queue`` therefore shows that reports past
+  the limit do no harm, not that they are counted.
+* The in-flight bound of an output is not checked after a best-effort reset
+  of that port, because the reset gives the pool back whatever is in flight.
+* CREDIT_ERROR and PORT_ALARM are masked in best-effort epochs, because a
+  best-effort reset under traffic may or may not overflow a pool.
+* FRAME_LOAD is not used in a best-effort epoch, because the scoreboard
+  derives frame numbers from the cycle count.
+
+11 Credit Scheduler Testbench
+=============================
+
+11.1 Harness
+------------
 
 The credit scheduler has a testbench of its own (``dv/tb/sched/eo_sched_tb.sv``).
 It instantiates ``eo_credit_scheduler`` and ``eo_frame_timer`` and plays every
@@ -669,7 +1029,7 @@ Line cards        Cumulative request counts per pair within 32,767 of the known
                   grants found lost through the RV count or the GR refresh, and
                   egress credits returned 13 to 213 cycles (13 to 33 in the
                   contention runs) after the ring entry of a delivered cell
-                  is read. Faults are added on purpose (section 9.4)
+                  is read. Faults are added on purpose (section 11.4)
 Crossbar          ``ring.read`` in cycle T(t) + 34 with the position of t
                   modulo 64. A grant whose cell the line card did not send, a
                   random absent cell, or an output or input that is not
@@ -687,8 +1047,8 @@ The frame counter is loaded with one of the last three frame numbers after
 the first ``rst_n``, so positions wrap at 2^16 frames early in every run. Port
 enables change only in cycle 0 of a slot.
 
-9.2 Model
----------
+11.2 Model
+----------
 
 The model (``dv/tb/sched/eo_sched_tb_pkg.sv``) is a SystemVerilog class written
 from the interface specification. It keeps req, grant and the baseline flag of
@@ -712,11 +1072,11 @@ grant the input.
 
 The testbench runs two copies of the model. The reference copy makes its own
 grants and gives every expected value. The shadow copy takes the unit's grants
-from the strobe and is used for the direct checks of section 9.3, so those
+from the strobe and is used for the direct checks of section 11.3, so those
 checks hold for any legal matching.
 
-9.3 Checks
-----------
+11.3 Checks
+-----------
 
 The checks are listed in the following table.
 
@@ -763,8 +1123,8 @@ is a multiple of 2 x PORTS in both builds, so at most one of two consecutive
 start slots of a diagonal is a control slot. The contention runs report the
 longest wait and the spread of grants per pair.
 
-9.4 Tolerances and stimulus rules
----------------------------------
+11.4 Tolerances and stimulus rules
+----------------------------------
 
 The specification does not fix the cycles in the following table, so the
 checks allow the window given.
@@ -795,8 +1155,8 @@ on an order the testbench does not aim at:
   moved backward, a credit excess, both a request and a credit fault in one
   header, and at the proof size a request for an output above PORTS - 1.
 
-9.5 Runs
---------
+11.5 Runs
+---------
 
 ``make sched-test`` builds the testbench at both sizes and runs the cases in
 the following table, each with its own seed. It prints the number of runs
@@ -839,8 +1199,8 @@ Run                    Size   Slots  Stimulus
                        20,000        stimulus at the proof size
 ====================== ====== ====== =================================================
 
-9.6 Results
------------
+11.6 Results
+------------
 
 The results of ``make sched-test`` on the credit scheduler with the refresh
 pointer are given in the following table. The share is the range of grants per
@@ -883,8 +1243,8 @@ the same symptom and were corrected: line cards reported only changed counts,
 and the random proof-size calendar left pair (0, 3) free only in slots whose
 diagonal order blocked it.
 
-9.7 Limits
-----------
+11.7 Limits
+-----------
 
 The following points are not covered by this testbench:
 

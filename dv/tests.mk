@@ -8,7 +8,11 @@
 
 TB_DIR        := dv/tb
 TB_SOURCES    := $(TB_DIR)/eo_tb_pkg.sv $(TB_DIR)/eo_tb_top.sv
-TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv
+TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv \
+                 $(TB_DIR)/eo_be_line_card.sv $(TB_DIR)/eo_be_scoreboard.sv
+TB_INCLUDES   += $(TB_DIR)/eo_regs_map.sv $(TB_DIR)/eo_counter_monitor.sv $(TB_DIR)/eo_irq_monitor.sv
+TB_DPI        := $(TB_DIR)/eo_regs_dpi.c
+TB_REGS_H     := sw/eo_regs.h
 TB_RTL_LIST   ?= rtl/eo_top.f
 TB_RTL_FILES  := $(filter %.sv %.v,$(shell cat $(TB_RTL_LIST) 2>/dev/null))
 TB_CHECKERS   ?=
@@ -22,8 +26,11 @@ TB_PLUSARGS   ?=
 
 CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
                  crc_delineation gap port_reset rst_n registers credit_pool engine_switch \
-                 engine_full_port engine_demand_error engine_busy_rules
-CASES_PROOF   ?= basic
+                 engine_full_port engine_demand_error engine_busy_rules \
+                 be_half_calendar be_long_queue be_rebaseline be_port_reset be_idle_crc \
+                 be_lead be_lost_grant \
+                 counters_rate counters_clear interrupts reset_first_access
+CASES_PROOF   ?= basic interrupts
 
 TB_VERILATOR_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ps/1ps --assert -Wall \
                       --x-initial unique --x-assign unique \
@@ -40,10 +47,12 @@ TB_LOGS := $(CASES_FULL:%=build/results/full/%.log) \
 # ============================================================================
 
 build/tb_full/Veo_tb_top build/tb_proof/Veo_tb_top: build/tb_%/Veo_tb_top: \
-    $(TB_RTL_LIST) $(TB_RTL_FILES) $(TB_CHECKERS) $(TB_SOURCES) $(TB_INCLUDES) $(TB_WAIVERS)
+    $(TB_RTL_LIST) $(TB_RTL_FILES) $(TB_CHECKERS) $(TB_SOURCES) $(TB_INCLUDES) $(TB_WAIVERS) \
+    $(TB_DPI) $(TB_REGS_H)
 	@mkdir -p $(@D)
 	verilator $(TB_VERILATOR_FLAGS) $(TB_PARAMS_$*) -Mdir $(@D) -o Veo_tb_top \
-	    $(TB_WAIVERS) -f $(TB_RTL_LIST) $(TB_CHECKERS) $(TB_SOURCES)
+	    -CFLAGS -I$(abspath $(dir $(TB_REGS_H))) \
+	    $(TB_WAIVERS) -f $(TB_RTL_LIST) $(TB_CHECKERS) $(TB_SOURCES) $(TB_DPI)
 	$(verilator_compile)
 
 build/tb_full/Veo_tb_top: $(call coverage_stamp,build/tb_full)

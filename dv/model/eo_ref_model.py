@@ -20,7 +20,7 @@ import eo_schedule_model as schedule  # noqa: E402
 # Units that the element does not contain yet. Until they exist, the engine
 # registers read as an idle engine, the ring stays empty and no grant is sent.
 
-scheduler_built = False
+scheduler_built = True
 engine_built = True
 counters_built = True
 
@@ -179,6 +179,8 @@ READ_ONLY = {"ID", "CONFIG", "STATUS", "TIMER", "CAL_STATUS", "ENGINE_STATUS",
 WRITE_ONLY = {"FRAME_LOAD", "SWITCH_CTRL", "CAL_ACCESS", "ENGINE_CTRL"}
 
 COUNTERS_PER_PORT = 9
+COUNTER_NAMES     = ("RX_GOOD", "RX_CRC_ERROR", "RX_DROP", "DELINEATION_LOSS", "TX_DATA",
+                     "TX_IDLE", "MISSING", "UNUSED_GRANT", "REQUEST_ERROR")
 
 
 class ModelError(Exception):
@@ -243,6 +245,7 @@ class Cell:
     count: int = 0
     credit: int = 0
     err: str = "none"
+    best_effort: bool = False
 
     @property
     def gap_beat(self):
@@ -272,6 +275,8 @@ class Access:
     value: int = None
     notes: list = field(default_factory=list)
     timing: object = None
+    irq_levels: tuple = None
+    clears: tuple = None
 
 
 @dataclass
@@ -279,6 +284,16 @@ class IrqWait:
     limit: int
     label: str = ""
     start: tuple = None
+
+
+@dataclass
+class IrqLevel:
+    """irq level in an absolute cycle, or delay cycles after the access before."""
+    level: int
+    cycle: int = None
+    delay: int = None
+    label: str = ""
+    follows: object = None
 
 
 @dataclass
@@ -290,6 +305,9 @@ class Epoch:
     junk: list = field(default_factory=list)
     ops: list = field(default_factory=list)
     windows: list = field(default_factory=list)
+    best_effort: bool = False
+    quiet: int = None
+    records: list = field(default_factory=list)
 
 
 @dataclass
@@ -557,6 +575,7 @@ class Control:
         self.port_ctrl = [0] * sizes.ports
         self.credit_init = [0] * sizes.ports
         self.pool = [0] * sizes.ports
+        self.grants_until = -1
         self.demand = {}
         self.frame_offset = 0
         self.events = []
@@ -616,7 +635,8 @@ class Control:
                 self.phase, tuple(self.port_ctrl), self.frame_offset,
                 self.banks[0].tobytes(), self.banks[1].tobytes(),
                 self.engine_busy, self.engine_end, self.engine_status,
-                self.engine_known, self.perm_count, self.engine_cycles_known)
+                self.engine_known, self.perm_count, self.engine_cycles_known,
+                self.grants_until)
 
 
 @dataclass
@@ -659,6 +679,23 @@ def decode(addr, sizes):
     return None
 
 
+def register_symbol(addr, sizes):
+    """Name of an address for the testbench, which takes the address from
+    the C register header. Unmapped addresses are written as -."""
+    try:
+        where = decode(addr, sizes)
+    except ModelError:
+        where = None
+    if where is None:
+        return "-"
+    name, index = where
+    if name == "COUNTER":
+        return f"COUNTER.{index[0]}.{COUNTER_NAMES[index[1]]}"
+    if name in FIXED_REGISTERS.values():
+        return name
+    return f"{name}.{index}"
+
+
 class RegisterModel:
     def __init__(self, sizes, build, frames):
         self.sizes = sizes
@@ -668,6 +705,7 @@ class RegisterModel:
         self.enables = []
         self.switches = []
         self.status_clears = []
+        self.be_resets = []
 
     # ------------------------------------------------------------------------
     # Scheduler position
@@ -678,6 +716,12 @@ class RegisterModel:
         timer = (cycle // SLOT_CYCLES + state.frame_offset * sizes.slots) \
             % sizes.positions
         return (timer + state.grant_lead + SCHED_AHEAD) % sizes.positions
+
+    def ring_may_hold(self, state, timing):
+        """Whether a grant can still be in the ring inside the decide interval."""
+        if state.grants_until < timing.decide[0]:
+            return False
+        raise ModelError("access decided while the ring may still hold a grant")
 
     def arm_in_time(self, state, cycle):
         sizes = self.sizes
@@ -764,6 +808,8 @@ class RegisterModel:
             self.switches.pop()
         elif kind == "status_clear":
             self.status_clears.append((effect[1], effect[2], timing.effect))
+        elif kind == "be_reset":
+            self.be_resets.append((effect[1], timing.effect))
 
     def evaluate(self, state, op, timing):
         sizes = self.sizes
@@ -811,8 +857,10 @@ class RegisterModel:
         if name == "GRANT_LEAD":
             return Outcome("ok", state.grant_lead)
         if name == "STATUS":
-            # No grant is ever issued, so the ring reads empty
-            return Outcome("ok", 1 | state.engine_busy << 1)
+            first, last = timing.decide
+            if state.grants_until < first:
+                return Outcome("ok", 1 | state.engine_busy << 1)
+            return Outcome("ok", state.engine_busy << 1, known=~1 & 0xFFFFFFFF)
         if name == "TIMER":
             return self.read_timer(state, timing)
         if name == "SWITCH_FRAME":
@@ -841,7 +889,8 @@ class RegisterModel:
         if name == "PERM_COUNT":
             return Outcome("ok", state.perm_count)
         if name == "INT_STATUS":
-            return Outcome("ok", state.int_status, deferred=("int_status",))
+            return Outcome("ok", state.int_status,
+                           deferred=("int_status", len(self.status_clears)))
         if name == "INT_ENABLE":
             return Outcome("ok", state.int_enable)
         if name == "PORT_CTRL":
@@ -852,7 +901,15 @@ class RegisterModel:
         if name == "CREDIT_INIT":
             return Outcome("ok", state.credit_init[index])
         if name == "CREDIT_POOL":
-            return Outcome("ok", state.pool[index])
+            if not self.build["best_effort"]:
+                return Outcome("ok", state.pool[index])
+            # Every credit is back once the case is quiet and the ring empty
+            quiet = self.build["quiet"]
+            if quiet is not None and timing.sample[0] >= quiet \
+                    and state.grants_until < timing.decide[0]:
+                return Outcome("ok", state.credit_init[index],
+                               notes=["pool from credit conservation"])
+            return Outcome("ok", 0, known=0)
         if name == "DEMAND":
             return Outcome("ok", state.demand.get(index, 0))
         raise ModelError(f"read of {name} not modelled")
@@ -881,15 +938,23 @@ class RegisterModel:
         busy = state.phase != "idle"
 
         if name == "CTRL":
-            if data & CTRL_BE_ENABLE and build["scheduler_built"]:
-                raise ModelError("best effort with a credit scheduler is not modelled")
+            # Grants need ENABLE and BE_ENABLE together, so either alone is exact
+            if data & 3 == 3 and build["scheduler_built"] and not build["best_effort"]:
+                raise ModelError("best effort with ports enabled needs a best-effort "
+                                 "epoch")
+            if data & 3 == 3:
+                state.grants_until = 1 << 62
+            elif state.ctrl == 3:
+                empty = (state.grant_lead + 6 + 2) * SLOT_CYCLES
+                state.grants_until = timing.effect[1] + empty
             state.ctrl = data & 3
             return Outcome("ok", effects=[("enables", state.ctrl, state.port_ctrl)])
 
         if name == "GRANT_LEAD":
             lead = data & 0x3F
             if lead < GRANT_LEAD_MIN or lead > GRANT_LEAD_MAX \
-                    or state.ctrl & CTRL_BE_ENABLE or busy:
+                    or state.ctrl & CTRL_BE_ENABLE or busy \
+                    or self.ring_may_hold(state, timing):
                 return Outcome("err")
             state.grant_lead = lead
             return Outcome("ok")
@@ -942,15 +1007,17 @@ class RegisterModel:
 
         if name == "PORT_CTRL":
             state.port_ctrl[index] = data & 7
+            effects = [("enables", state.ctrl, state.port_ctrl)]
             if data & PORT_BE_RESET:
                 state.pool[index] = state.credit_init[index]
-            return Outcome("ok", effects=[("enables", state.ctrl, state.port_ctrl)])
+                effects.append(("be_reset", index))
+            return Outcome("ok", effects=effects)
 
         if name == "PORT_STATUS":
             return Outcome("ok", effects=[("status_clear", index, data & ALARM_BITS)])
 
         if name == "CREDIT_INIT":
-            if state.ctrl & CTRL_BE_ENABLE:
+            if state.ctrl & CTRL_BE_ENABLE or self.ring_may_hold(state, timing):
                 return Outcome("err")
             state.credit_init[index] = data & 0xFFFF
             state.pool[index] = data & 0xFFFF
@@ -1100,6 +1167,7 @@ class PortRun:
     accepted: int = 0
     dropped: int = 0
     crc_errors: int = 0
+    updates: list = field(default_factory=list)
 
 
 def build_beats(sizes, epoch, port, delay, cells, good_payload):
@@ -1224,6 +1292,9 @@ def receive(sizes, cells, beats, modes, frames, end_cycle):
             raise ModelError(f"delineation locked on a payload beat in cycle {cycle}")
         cell = cells[owner]
         run.accepted += 1
+        if cell.flags & (FLAG_RV | FLAG_CV):
+            run.updates.append((cycle, cell.flags & (FLAG_RV | FLAG_CV), cell.rport,
+                                cell.count, cell.credit))
         if cell.type not in (TYPE_TDM, TYPE_BE):
             if cell.type != TYPE_IDLE:
                 run.dropped += 1
@@ -1322,6 +1393,7 @@ class EpochModel:
         self.registers = RegisterModel(sizes, build, self.frames)
         self.notes = []
         self.deferred = []
+        self.irq_checks = []
 
     # ------------------------------------------------------------------------
     # APB driver
@@ -1331,9 +1403,18 @@ class EpochModel:
         epoch = self.epoch
         done = (-1, -1)
         segment = []
+        last = None
         for op in epoch.ops + [None]:
             if isinstance(op, Access):
                 segment.append(op)
+                last = op
+                continue
+            if isinstance(op, IrqLevel):
+                if op.delay is not None:
+                    if last is None or op.delay not in (1, 2):
+                        raise ModelError("irq check after an access takes a delay of 1 or 2")
+                    op.follows = last
+                    self.irq_checks.append(op)
                 continue
             timings, done = plan_segment(segment, done, epoch.end_cycle)
             for access, timing in zip(segment, timings):
@@ -1342,8 +1423,19 @@ class EpochModel:
             if isinstance(op, IrqWait):
                 done = self.irq_wait(op, done)
 
+    @staticmethod
+    def irq_level(state):
+        """irq from INT_STATUS and INT_ENABLE, None while it rests on PORT_ALARM."""
+        if state.int_status & state.int_enable & ~INT_PORT_ALARM:
+            return 1
+        return None if state.int_enable & INT_PORT_ALARM else 0
+
     def access(self, op, timing):
+        before = self.irq_level(self.registers.state)
+        clears = len(self.registers.status_clears)
         outcome = self.registers.run(op, timing)
+        op.irq_levels = (before, self.irq_level(self.registers.state))
+        op.clears = (clears, len(self.registers.status_clears))
         op.resp = outcome.resp
         op.value = outcome.value & op.mask if not op.write else 0
         op.notes = list(outcome.notes)
@@ -1447,6 +1539,7 @@ class EpochModel:
         self.presence = []
         self.unknown = []
         self.runs = []
+        self.updates = []
         for port in range(sizes.ports):
             cells = [c for c in epoch.cells if c.port == port]
             self.port_cells.append(cells)
@@ -1472,6 +1565,10 @@ class EpochModel:
                     runs.append(receive(sizes, cells, beats, modes, self.frames,
                                         epoch.end_cycle))
             present, unknown = merge_runs(runs)
+            if any(run.updates != runs[0].updates for run in runs):
+                raise ModelError(f"port {port}: header updates depend on when its "
+                                 f"mode changes")
+            self.updates.append(runs[0].updates)
             self.presence.append(present)
             self.unknown.append(unknown)
             self.runs.append(runs)
@@ -1522,8 +1619,11 @@ class EpochModel:
                         value |= bit
                     elif len(seen) > 1:
                         known &= ~bit
+                # A best-effort reset can leave credits in flight that overflow
+                if self.build["best_effort"]:
+                    known &= ~STATUS_CREDIT
             else:
-                clear_count = len(self.registers.status_clears)
+                clear_count = outcome.deferred[1]
                 certain = False
                 possible = False
                 for port in range(ports):
@@ -1533,12 +1633,82 @@ class EpochModel:
                         possible |= True in bits[bit]
                 if certain:
                     value |= INT_PORT_ALARM
-                elif possible:
+                elif possible or self.build["best_effort"]:
                     known &= ~INT_PORT_ALARM
             if op.mask & ~known & 0xFFFFFFFF:
                 raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: bits "
                                  f"{op.mask & ~known:#x} are not decided")
             op.value = value & op.mask
+
+        # irq checks after an access, with PORT_ALARM over the access sample
+        for check in self.irq_checks:
+            access = check.follows
+            level = access.irq_levels[check.delay - 1]
+            if level is None:
+                clear_count = access.clears[check.delay - 1]
+                certain = possible = False
+                for port in range(ports):
+                    bits = self.status_bits(port, access.timing.sample, clear_count)
+                    for bit in ALARMS:
+                        certain |= bits[bit] == {True}
+                        possible |= True in bits[bit]
+                if certain != possible:
+                    raise ModelError(f"irq after {access.label or hex(access.addr)} at "
+                                     f"{access.cycle} rests on an undecided alarm")
+                level = int(certain)
+            if level != check.level:
+                raise ModelError(f"irq check {check.label or ''} after "
+                                 f"{access.label or hex(access.addr)} at {access.cycle}: "
+                                 f"case expects {check.level}, model gives {level}")
+
+    # ------------------------------------------------------------------------
+    # Request and credit baselines
+    # ------------------------------------------------------------------------
+    # Every event is placed at the cycle in which the scheduler can first use
+    # it: a header update six cycles after its beat 0 at the pins, a
+    # best-effort reset two cycles after its write takes effect. A refresh in
+    # departure slot d = t - G comes from the state used for slot t + 1, taken
+    # in cycle 6 of timer slot d - 2 whatever G is. A reset and a header that
+    # meet in one cycle apply the reset first.
+
+    def baselines(self):
+        ports = self.sizes.ports
+        self.requests = [dict() for _ in range(ports)]
+        self.resets = [[] for _ in range(ports)]
+        for port in range(ports):
+            if self.build["best_effort"]:
+                continue
+            for cycle, flags, rport, count, credit in self.updates[port]:
+                if flags & FLAG_RV:
+                    self.requests[port].setdefault(rport & 0x1F, []).append(
+                        (cycle + 6, count & 0xFFFF))
+                if flags & FLAG_CV and self.build["scheduler_built"] \
+                        and not self.build["best_effort"] and credit & 0xFFFF:
+                    raise ModelError(f"port {port}: credit count {credit} in a "
+                                     f"header, the credit alarm is not modelled")
+        for port, (first, last) in self.registers.be_resets:
+            self.resets[port].append((first + 2, last + 2))
+
+    def refresh(self, port, output, cut):
+        """Grant count of a pair for the refresh, None while it waits, "?" unknown.
+
+        No grant exists outside best-effort epochs, so the grant count is the
+        request count that set the baseline.
+        """
+        updates = [u for u in self.requests[port].get(output, []) if u[0] <= cut]
+        since = -1
+        for first, last in self.resets[port]:
+            if first > cut:
+                continue
+            if last > cut and updates:
+                return "?"
+            if any(first - 1 <= u[0] <= last + 1 for u in updates):
+                return "?"
+            since = max(since, last)
+        for applied, count in updates:
+            if applied >= since:
+                return count
+        return None
 
     # ------------------------------------------------------------------------
     # Crossbar and transmit side
@@ -1550,7 +1720,7 @@ class EpochModel:
         epoch = self.epoch
         switches = sorted(self.registers.switches, key=lambda s: s.first_slot)
         records = []
-        counts = {"data": 0, "idle": 0, "off": 0, "any": 0}
+        counts = {"data": 0, "idle": 0, "off": 0, "any": 0, "be": 0}
         windows = sorted(epoch.windows)
         for first, last in windows:
             if last + SLOT_CYCLES > epoch.end_cycle:
@@ -1563,10 +1733,7 @@ class EpochModel:
             slot = departure % sizes.slots
             frame = None
             flags = FLAG_CV | (FLAG_FS if slot == 0 else 0)
-            refresh_port = 0
-            if build["scheduler_built"]:
-                flags |= FLAG_GR
-                refresh_port = slot % sizes.ports
+            cut = (departure - SCHED_AHEAD + 1) * SLOT_CYCLES + 6
             calendar = None
             for switch in switches:
                 if switch.first_slot <= source:
@@ -1601,14 +1768,40 @@ class EpochModel:
                     continue
                 if frame is None:
                     frame = self.frames.frame(departure)
-                # No grant exists, so the credit field and lead stay at zero
-                tail = f"{refresh_port} 0 0 0"
+
+                # Free outputs and every grant field go to the best-effort scoreboard
+                if build["best_effort"]:
+                    if calendar is None or sizes.is_control(row) \
+                            or not int(calendar[row, port]) & 0x80:
+                        records.append(Record(start, port, f"be {port} {start}", "be"))
+                        continue
+                    kind = "idle" if cell is None else "data"
+                    head = (f"tx {port} {start} {kind} {TYPE_TDM if cell else TYPE_IDLE} "
+                            f"{flags & FLAG_FS}/{FLAG_FS} "
+                            f"{cell.tag if cell else 0:#08x} {frame} {slot} - - - -")
+                    origin = (f"{cell.port} {cell.frame} {cell.slot} {cell.tag:#08x}"
+                              if cell else "- - - -")
+                    records.append(Record(start, port, f"{head} {origin}", kind))
+                    continue
+
+                # Refresh of pair (port, d mod PORTS), no grant and no best-effort cell
+                count = self.refresh(port, slot % sizes.ports, cut) \
+                    if build["scheduler_built"] else None
+                if count == "?":
+                    records.append(Record(start, port, f"any {port} {start}", "any"))
+                    continue
+                if count is None:
+                    cell_flags = flags
+                    tail = "0 0 0 0"
+                else:
+                    cell_flags = flags | FLAG_GR
+                    tail = f"{slot % sizes.ports} {count} 0 0"
                 if cell is None:
-                    text = (f"tx {port} {start} idle {TYPE_IDLE} {flags} 0x000000 "
+                    text = (f"tx {port} {start} idle {TYPE_IDLE} {cell_flags} 0x000000 "
                             f"{frame} {slot} {tail} - - - -")
                     records.append(Record(start, port, text, "idle"))
                 else:
-                    text = (f"tx {port} {start} data {TYPE_TDM} {flags} "
+                    text = (f"tx {port} {start} data {TYPE_TDM} {cell_flags} "
                             f"{cell.tag:#08x} {frame} {slot} {tail} {cell.port} "
                             f"{cell.frame} {cell.slot} {cell.tag:#08x}")
                     records.append(Record(start, port, text, "data"))
@@ -1633,13 +1826,10 @@ class EpochModel:
     # ------------------------------------------------------------------------
 
     def run(self):
-        if self.build["scheduler_built"]:
-            for cell in self.epoch.cells:
-                if cell.flags & (FLAG_RV | FLAG_CV):
-                    raise ModelError("request and credit updates are not modelled")
         self.drive()
         receive_modes, transmit_modes = self.port_modes()
         self.receive_all(receive_modes)
+        self.baselines()
         self.resolve()
         records, counts = self.transmit(transmit_modes)
         for op in self.epoch.ops:
@@ -1654,7 +1844,9 @@ def run_scenario(scenario, build=None):
         build = {"scheduler_built": scheduler_built,
                  "engine_built": engine_built,
                  "counters_built": counters_built}
-    return [EpochModel(scenario.sizes, epoch, build).run()
+    return [EpochModel(scenario.sizes, epoch,
+                       dict(build, best_effort=epoch.best_effort,
+                            quiet=epoch.quiet)).run()
             for epoch in scenario.epochs]
 
 # ============================================================================
@@ -1673,11 +1865,20 @@ def write_stim(path, scenario):
         lines.append(f"epoch {epoch.reset_cycles} {epoch.end_cycle}")
         for port in range(sizes.ports):
             lines.append(f"link {port} {epoch.links.get(port, 0)}")
+        lines.extend(epoch.records)
         for op in epoch.ops:
             if isinstance(op, IrqWait):
                 if op.label:
                     lines.append(f"# {op.label}")
                 lines.append(f"irqwait {op.limit}")
+                continue
+            if isinstance(op, IrqLevel):
+                if op.label:
+                    lines.append(f"# {op.label}")
+                if op.delay is None:
+                    lines.append(f"irq {op.cycle} {op.level}")
+                else:
+                    lines.append(f"irqafter {op.delay} {op.level}")
                 continue
             if op.label:
                 lines.append(f"# {op.label}")
@@ -1687,9 +1888,13 @@ def write_stim(path, scenario):
             data = op.data if op.write else op.value
             mask = 0xFFFFFFFF if op.write else op.mask
             text = (f"apb {op.cycle} {direction} {op.addr:#06x} {data:#010x} "
-                    f"{mask:#010x} {op.resp}")
+                    f"{mask:#010x} {op.resp} {register_symbol(op.addr, sizes)}")
             lines.append(text + (" exact" if op.exact else ""))
         for cell in sorted(epoch.cells, key=lambda c: (c.cycle, c.port)):
+            if cell.best_effort:
+                lines.append(f"becell {cell.port} {cell.cycle} {cell.frame} {cell.slot} "
+                             f"{cell.err}")
+                continue
             lines.append(f"cell {cell.port} {cell.cycle} {cell.type} {cell.flags} "
                          f"{cell.tag:#08x} {cell.frame} {cell.slot} {cell.rport} "
                          f"{cell.count} {cell.credit} {cell.err}")
