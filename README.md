@@ -86,12 +86,36 @@ named in each row. Targets are the element's requirements.
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 15,306 | `make engine-test` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 92.348 % (missed, misses listed per row) | `make engine-spacing` (RTL), `make spacing` (model) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
-| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 122,799 cells, 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
-| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
-| Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
-| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
+| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 125,581 cells (29,880 flops), 8 calendar and 48 deskew macros (commit f4e86ff) | `make synth SYNTH_PORTS=8` |
+| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +1,043.5 ps, APB address to read data (no wire load, commit f4e86ff) | `make synth SYNTH_PORTS=8` |
+| Full-size element after synthesis | reported | not measured on this RTL (run of commit 3d931f8 unfinished, see known issues) | `make synth` |
+| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | not measured on this RTL (see known issues) | `make synth` |
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, 5 survive | `make mutants` |
 | Proofs at proof size | every property proved | 4 of 4 pass (2 unbounded, 2 bounded at depth 76) | `make formal` |
+
+## Worst paths after synthesis
+
+The tables below list the ten worst setup paths of `make synth` at 400 MHz,
+slow corner, before placement, with no wire load and an ideal clock. Inputs
+carry 750 ps of external delay, and `rst_n` is not timed because it is
+buffered only at placement. A flop is named by its register.
+
+The ten worst paths of the eight-port element (`make synth SYNTH_PORTS=8`,
+commit f4e86ff) all run from the APB address through the register read
+multiplexer.
+
+| Slack (ps) | Start | End |
+|---|---|---|
+| +1,043.5 | `paddr[3]` | `prdata[5]` |
+| +1,062.0 | `paddr[3]` | `prdata[3]` |
+| +1,066.9 | `paddr[3]` | `prdata[1]` |
+| +1,077.0 | `paddr[3]` | `prdata[0]` |
+| +1,090.6 | `paddr[3]` | `prdata[4]` |
+| +1,092.6 | `paddr[3]` | `prdata[9]` |
+| +1,101.9 | `paddr[3]` | `prdata[10]` |
+| +1,105.7 | `paddr[3]` | `prdata[2]` |
+| +1,113.9 | `paddr[3]` | `prdata[14]` |
+| +1,117.7 | `paddr[3]` | `prdata[13]` |
 
 ## Known issues
 
@@ -108,13 +132,18 @@ Each entry below is a missing feature, a missed target or a test that fails.
   rule within the specified algorithm reached 95 %.
 - Counter values are not yet checked against the testbench's own event
   counts. The top-level cases check only that counter accesses complete.
-- 400 MHz is not shown at full size. Before placement the worst path
-  (-5,599 ps) is the deskew read address, decoded from the shared frame
-  timer and merged across the 32 ports, which drives the address pins of 192
-  register-file macros through one unbuffered gate. The eight-port element
-  meets timing in the same analysis (+138 ps). Two synthesis runs were made,
-  without and with buffering in technology mapping, and timing after
-  placement has not been run.
+- 400 MHz is not shown at full size. The timer distribution was rebuilt:
+  every group of four ports keeps its own copy of the frame timer, the
+  deskew RAM pins and every strobe that enables a wide register bank are
+  driven by registers of their own group, and both cell ports compute the
+  header CRC with one parallel function. The eight-port element now has
+  +1,043.5 ps (+138 ps before). The full-size run of commit 3d931f8 had not
+  finished its technology mapping when work stopped, so the last full-size
+  figure remains -5,599 ps on the earlier RTL, whose worst path was the
+  deskew read address decoded from the shared timer for all 192 deskew
+  macros. Later commits (receive valid with rx_active, interrupt event
+  timing, unsent best-effort refunds) were not synthesized at full size, and
+  timing after placement has not been run.
 - `make pnr` is not written. The eight-port element is over 40,000 cells after
   synthesis, so the layout will run unit by unit. The synthesis timing above
   has no wire load and no clock tree.
