@@ -240,6 +240,7 @@ module eo_rx_port_checker #(
   // ==========================================================================
 
   logic                                    past_active_q;
+  logic                                    past_active2_q;
   logic                                    past_sync_q;
   logic                                    past_accept_q;
   logic                                    past_crc_error_q;
@@ -267,6 +268,7 @@ module eo_rx_port_checker #(
 
   always_ff @(posedge clk) begin
     past_active_q      <= rx_active;
+    past_active2_q     <= past_active_q;
     past_sync_q        <= sync;
     past_accept_q      <= accept;
     past_crc_error_q   <= crc_error;
@@ -461,9 +463,11 @@ module eo_rx_port_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid_q && delineation_loss |-> rx_crc_error && !sync && past_sync_q);
 
+  // A beat presented in the last active cycle is checked in the first
+  // inactive one, so events stop one cycle later
   a_no_event_inactive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid_q && !past_active_q |->
+      past_valid_q && !past_active_q && !past_active2_q |->
       !(rx_good || rx_crc_error || rx_drop || delineation_loss || skew_early || skew_late ||
         header_valid));
 
