@@ -88,8 +88,8 @@ named in each row. Targets are the element's requirements.
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 125,581 cells (29,880 flops), 8 calendar and 48 deskew macros (commit f4e86ff) | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +1,043.5 ps, APB address to read data (no wire load, commit f4e86ff) | `make synth SYNTH_PORTS=8` |
-| Full-size element after synthesis | reported | not measured on this RTL (run of commit 3d931f8 unfinished, see known issues) | `make synth` |
-| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | not measured on this RTL (see known issues) | `make synth` |
+| Full-size element after synthesis | reported | 888,333 cells (126,556 flops), 8 calendar (fakeram7_256x256), 199 deskew and counter (fakeregfile_32x46) and 8 demand (fakeregfile_128x64) RAM macros (commit 3d931f8) | `make synth` |
+| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +868.9 ps, APB address to read data (no wire load, commit 3d931f8) | `make synth` |
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, 5 survive | `make mutants` |
 | Proofs at proof size | every property proved | 4 of 4 pass (2 unbounded, 2 bounded at depth 76) | `make formal` |
 
@@ -117,6 +117,23 @@ multiplexer.
 | +1,113.9 | `paddr[3]` | `prdata[14]` |
 | +1,117.7 | `paddr[3]` | `prdata[13]` |
 
+The ten worst paths of the full-size element (`make synth`, commit 3d931f8)
+run from the APB address to the read data and to the CREDIT_INIT registers.
+No datapath unit appears among them.
+
+| Slack (ps) | Start | End |
+|---|---|---|
+| +868.9 | `paddr[3]` | `prdata[1]` |
+| +870.5 | `paddr[3]` | `credit_init[421]` |
+| +870.5 | `paddr[3]` | `credit_init[422]` |
+| +870.5 | `paddr[3]` | `credit_init[423]` |
+| +870.5 | `paddr[3]` | `credit_init[424]` |
+| +870.5 | `paddr[3]` | `credit_init[425]` |
+| +870.5 | `paddr[3]` | `credit_init[426]` |
+| +870.5 | `paddr[3]` | `credit_init[427]` |
+| +870.5 | `paddr[3]` | `credit_init[428]` |
+| +870.5 | `paddr[3]` | `credit_init[429]` |
+
 ## Known issues
 
 Each entry below is a missing feature, a missed target or a test that fails.
@@ -132,18 +149,14 @@ Each entry below is a missing feature, a missed target or a test that fails.
   rule within the specified algorithm reached 95 %.
 - Counter values are not yet checked against the testbench's own event
   counts. The top-level cases check only that counter accesses complete.
-- 400 MHz is not shown at full size. The timer distribution was rebuilt:
-  every group of four ports keeps its own copy of the frame timer, the
-  deskew RAM pins and every strobe that enables a wide register bank are
-  driven by registers of their own group, and both cell ports compute the
-  header CRC with one parallel function. The eight-port element now has
-  +1,043.5 ps (+138 ps before). The full-size run of commit 3d931f8 had not
-  finished its technology mapping when work stopped, so the last full-size
-  figure remains -5,599 ps on the earlier RTL, whose worst path was the
-  deskew read address decoded from the shared timer for all 192 deskew
-  macros. Later commits (receive valid with rx_active, interrupt event
-  timing, unsent best-effort refunds) were not synthesized at full size, and
-  timing after placement has not been run.
+- 400 MHz is shown before placement only, and on commit 3d931f8 (full
+  size) and f4e86ff (eight ports). The later commits (receive valid taken
+  with rx_active, interrupt event timing, refund of unsent best-effort
+  cells, a checker change) add a few gates per port and were not
+  resynthesized. The figures have no wire load and no clock tree. Every
+  group of four ports decodes its own copy of the frame timer, so the
+  deskew RAM pins and the wide-bank strobes are driven by local registers,
+  and the result depends on placement keeping each copy near its group.
 - `make pnr` is not written. The eight-port element is over 40,000 cells after
   synthesis, so the layout will run unit by unit. The synthesis timing above
   has no wire load and no clock tree.
