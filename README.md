@@ -86,8 +86,8 @@ named in each row. Targets are the element's requirements.
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 15,306 | `make engine-test` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 92.348 % (missed, misses listed per row) | `make engine-spacing` (RTL), `make spacing` (model) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
-| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 125,581 cells (29,880 flops), 8 calendar and 48 deskew macros (commit f4e86ff) | `make synth SYNTH_PORTS=8` |
-| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +1,043.5 ps, APB address to read data (no wire load, commit f4e86ff) | `make synth SYNTH_PORTS=8` |
+| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 125,962 cells (29,879 flops), 8 calendar and 48 deskew macros (commit 59119d5) | `make synth SYNTH_PORTS=8` |
+| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +1,070.2 ps, APB address to read data (no wire load, commit 59119d5) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 888,333 cells (126,556 flops), 8 calendar (fakeram7_256x256), 199 deskew and counter (fakeregfile_32x46) and 8 demand (fakeregfile_128x64) RAM macros (commit 3d931f8) | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +868.9 ps, APB address to read data (no wire load, commit 3d931f8) | `make synth` |
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, 5 survive | `make mutants` |
@@ -101,21 +101,21 @@ carry 750 ps of external delay, and `rst_n` is not timed because it is
 buffered only at placement. A flop is named by its register.
 
 The ten worst paths of the eight-port element (`make synth SYNTH_PORTS=8`,
-commit f4e86ff) all run from the APB address through the register read
-multiplexer.
+commit 59119d5) run from the APB address to the read data and to the
+CREDIT_INIT registers.
 
 | Slack (ps) | Start | End |
 |---|---|---|
-| +1,043.5 | `paddr[3]` | `prdata[5]` |
-| +1,062.0 | `paddr[3]` | `prdata[3]` |
-| +1,066.9 | `paddr[3]` | `prdata[1]` |
-| +1,077.0 | `paddr[3]` | `prdata[0]` |
-| +1,090.6 | `paddr[3]` | `prdata[4]` |
-| +1,092.6 | `paddr[3]` | `prdata[9]` |
-| +1,101.9 | `paddr[3]` | `prdata[10]` |
-| +1,105.7 | `paddr[3]` | `prdata[2]` |
-| +1,113.9 | `paddr[3]` | `prdata[14]` |
-| +1,117.7 | `paddr[3]` | `prdata[13]` |
+| +1,070.2 | `paddr[3]` | `prdata[1]` |
+| +1,092.1 | `paddr[3]` | `prdata[5]` |
+| +1,093.8 | `paddr[3]` | `prdata[3]` |
+| +1,109.1 | `paddr[3]` | `prdata[2]` |
+| +1,122.3 | `paddr[3]` | `credit_init[117]` |
+| +1,122.3 | `paddr[3]` | `credit_init[118]` |
+| +1,122.3 | `paddr[3]` | `credit_init[119]` |
+| +1,122.3 | `paddr[3]` | `credit_init[120]` |
+| +1,122.3 | `paddr[3]` | `credit_init[121]` |
+| +1,122.3 | `paddr[3]` | `credit_init[122]` |
 
 The ten worst paths of the full-size element (`make synth`, commit 3d931f8)
 run from the APB address to the read data and to the CREDIT_INIT registers.
@@ -149,11 +149,11 @@ Each entry below is a missing feature, a missed target or a test that fails.
   rule within the specified algorithm reached 95 %.
 - Counter values are not yet checked against the testbench's own event
   counts. The top-level cases check only that counter accesses complete.
-- 400 MHz is shown before placement only, and on commit 3d931f8 (full
-  size) and f4e86ff (eight ports). The later commits (receive valid taken
-  with rx_active, interrupt event timing, refund of unsent best-effort
-  cells, a checker change) add a few gates per port and were not
-  resynthesized. The figures have no wire load and no clock tree. Every
+- 400 MHz is shown before placement only. The full-size figure is of
+  commit 3d931f8; the later commits (receive valid taken with rx_active,
+  interrupt event timing, refund of unsent best-effort cells) add a few
+  gates per port and were synthesized at eight ports only. The figures have
+  no wire load and no clock tree. Every
   group of four ports decodes its own copy of the frame timer, so the
   deskew RAM pins and the wide-bank strobes are driven by local registers,
   and the result depends on placement keeping each copy near its group.
