@@ -113,15 +113,56 @@ named in each row. Targets are the element's requirements.
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 30,478 from start to the last shadow write on the RTL engine (seeds 1 to 10), 29,052 to 30,857 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % (202,121 of 204,800) on the RTL engine and on the reference model, seeds 1 to 200, misses listed per row | `make engine-spacing` (RTL), `make spacing` (model, summary also in `make model-test`) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured | |
-| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 122,799 cells, 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
-| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
-| Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
-| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | -5,599 ps (missed, see known issues) | `make synth` |
+| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 125,962 cells (29,879 flops), 8 calendar and 48 deskew macros (commit 59119d5) | `make synth SYNTH_PORTS=8` |
+| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +1,070.2 ps, APB address to read data (no wire load, commit 59119d5) | `make synth SYNTH_PORTS=8` |
+| Full-size element after synthesis | reported | 888,333 cells (126,556 flops), 8 calendar (fakeram7_256x256), 199 deskew and counter (fakeregfile_32x46) and 8 demand (fakeregfile_128x64) RAM macros (commit 3d931f8) | `make synth` |
+| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +868.9 ps, APB address to read data (no wire load, commit 3d931f8) | `make synth` |
 | Mutants killed | every mutant killed or proved equivalent | 20 of 25 killed, the other 5 proved equivalent | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 98.5 % (993 of 1,008 lines, 11 points excluded), over 16 full-size cases, proof basic and 26 schedule unit runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 98.1 % (505 of 515 arms), cover points 9 of 9 | `make coverage` |
 | `make ci` run time on 8 cores | at most 10 minutes, 30 minutes once coverage and proofs join | 23 minutes with the serial flow, the parallel flow not yet timed alone (see known issues) | `.ci/run` |
 | Proofs at proof size | every property proved | 8 of 9 pass (2 unbounded, 6 bounded, the engine ones each over a whole first run), `credit:grants` undecided (see known issues) | `make formal` |
+
+## Worst paths after synthesis
+
+The tables below list the ten worst setup paths of `make synth` at 400 MHz,
+slow corner, before placement, with no wire load and an ideal clock. Inputs
+carry 750 ps of external delay, and `rst_n` is not timed because it is
+buffered only at placement. A flop is named by its register.
+
+The ten worst paths of the eight-port element (`make synth SYNTH_PORTS=8`,
+commit 59119d5) run from the APB address to the read data and to the
+CREDIT_INIT registers.
+
+| Slack (ps) | Start | End |
+|---|---|---|
+| +1,070.2 | `paddr[3]` | `prdata[1]` |
+| +1,092.1 | `paddr[3]` | `prdata[5]` |
+| +1,093.8 | `paddr[3]` | `prdata[3]` |
+| +1,109.1 | `paddr[3]` | `prdata[2]` |
+| +1,122.3 | `paddr[3]` | `credit_init[117]` |
+| +1,122.3 | `paddr[3]` | `credit_init[118]` |
+| +1,122.3 | `paddr[3]` | `credit_init[119]` |
+| +1,122.3 | `paddr[3]` | `credit_init[120]` |
+| +1,122.3 | `paddr[3]` | `credit_init[121]` |
+| +1,122.3 | `paddr[3]` | `credit_init[122]` |
+
+The ten worst paths of the full-size element (`make synth`, commit 3d931f8)
+run from the APB address to the read data and to the CREDIT_INIT registers.
+No datapath unit appears among them.
+
+| Slack (ps) | Start | End |
+|---|---|---|
+| +868.9 | `paddr[3]` | `prdata[1]` |
+| +870.5 | `paddr[3]` | `credit_init[421]` |
+| +870.5 | `paddr[3]` | `credit_init[422]` |
+| +870.5 | `paddr[3]` | `credit_init[423]` |
+| +870.5 | `paddr[3]` | `credit_init[424]` |
+| +870.5 | `paddr[3]` | `credit_init[425]` |
+| +870.5 | `paddr[3]` | `credit_init[426]` |
+| +870.5 | `paddr[3]` | `credit_init[427]` |
+| +870.5 | `paddr[3]` | `credit_init[428]` |
+| +870.5 | `paddr[3]` | `credit_init[429]` |
 
 ## Known issues
 
@@ -132,22 +173,16 @@ Each entry below is a missing feature, a missed target or a test that fails.
   macro threshold of the RAM wrapper and map to flops, and `make synth` has
   not been rerun since.
 - Target 4 (best-effort fill at 50 % reserved load) is not yet measured.
-- The case `interrupts` fails at both sizes: `irq` rises one cycle later
-  than the specification gives after SWITCH_DONE, SWITCH_MISSED and
-  PORT_ALARM are set by their events (three cycles after the event instead
-  of two). The `irq` timing after register writes is as specified.
-- The case `reset_first_access` fails: a header beat presented in the cycle
-  before PORT_RESET takes effect is not counted in RX_GOOD, although the
-  port is still active in that cycle.
 - UNUSED_GRANT and REQUEST_ERROR are checked only to stay zero while best
   effort is off, and counter wrap is not reached in any case.
-- 400 MHz is not shown at full size. Before placement the worst path
-  (-5,599 ps) is the deskew read address, decoded from the shared frame
-  timer and merged across the 32 ports, which drives the address pins of 192
-  register-file macros through one unbuffered gate. The eight-port element
-  meets timing in the same analysis (+138 ps). Two synthesis runs were made,
-  without and with buffering in technology mapping, and timing after
-  placement has not been run.
+- 400 MHz is shown before placement only. The full-size figure is of
+  commit 3d931f8; the later commits (receive valid taken with rx_active,
+  interrupt event timing, refund of unsent best-effort cells) add a few
+  gates per port and were synthesized at eight ports only. The figures have
+  no wire load and no clock tree. Every
+  group of four ports decodes its own copy of the frame timer, so the
+  deskew RAM pins and the wide-bank strobes are driven by local registers,
+  and the result depends on placement keeping each copy near its group.
 - `make pnr` is not written. The eight-port element is over 40,000 cells after
   synthesis, so the layout will run unit by unit. The synthesis timing above
   has no wire load and no clock tree.
