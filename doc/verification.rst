@@ -776,7 +776,7 @@ Case                     Checks                                               Re
                          are never reserved, reports past the limit for 200
                          slots, every cell delivered (pool 96)
 ``be_rebaseline``        BE_RESET of port 0 under traffic while line card 0   SR-3
-                         holds 100 cells for output 3 and 600 for output 5,
+                         holds 100 cells for output 3 and 300 for output 5,
                          re-baseline from the next headers, every cell
                          delivered, pools back to CREDIT_INIT
 ``be_port_reset``        PORT_RESET of port 9 for 30 slots while every input  SR-5, DR-7

@@ -213,6 +213,14 @@ class eo_be_line_card extends eo_line_card;
 
     unpack_header(current.header, fields);
 
+    // A slot sent with a bad CRC would lose its cell, so its grant is skipped
+    // and requested again like a lost one
+    if (current.best_effort && current.bad_crc && grants.exists(current.slot_index)) begin
+      requested[grants[current.slot_index]]++;
+      lost_found++;
+      grants.delete(current.slot_index);
+    end
+
     // Granted slot carries a best-effort cell
     if (current.best_effort && grants.exists(current.slot_index)) begin
       be_departure_t departure;

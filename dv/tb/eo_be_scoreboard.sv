@@ -37,6 +37,7 @@ class eo_be_scoreboard;
   be_measure_t     measures[$];
   int              measured[$];
   int              quiet;
+  int              end_cycle;
   window_t         held[int];
   int              held_drops;
   int              total_cells;
@@ -86,6 +87,7 @@ class eo_be_scoreboard;
     measured.delete();
     foreach (measures[m]) measured.push_back(0);
     quiet         = epoch.quiet;
+    end_cycle     = epoch.end_cycle;
     held          = epoch.held;
     held_drops    = 0;
     total_cells   = 0;
@@ -295,6 +297,10 @@ class eo_be_scoreboard;
       eo_log::error(cycle, $sformatf("input_port %0d: grant to output_port %0d, which is reserved in slot %0d",
                                      input_port, output_port, departure / CYCLES_PER_SLOT - 6));
     end
+    // A slot whose cell cannot reach the pins before the epoch ends has no
+    // best-effort slot in the stimulus
+    if (departure - TARGET_LATENCY + WINDOW_LAST >= end_cycle) return;
+
     if (granted.exists(key(output_port, departure))) begin
       eo_log::error(cycle, $sformatf("output_port %0d granted twice for departure %0d", output_port,
                                      departure));

@@ -10,6 +10,7 @@ SIZES = ("full",)
 
 POOL        = 64
 QUEUE       = 40
+HOT_QUEUE   = 12
 PORT        = 9
 HOLD_CYCLES = 30 * 8
 
@@ -22,7 +23,7 @@ def build(b):
     # Output 9 backlogged from every input, so the ring holds its grants
     for port in range(sizes.ports):
         if port != PORT:
-            b.queue(port, PORT, 0, QUEUE)
+            b.queue(port, PORT, 0, HOT_QUEUE)
         for step in (1, 2):
             b.queue(port, (port + step) % sizes.ports, 0, QUEUE)
     b.write(REG_CTRL, CTRL_ENABLE | CTRL_BE_ENABLE, cycle=(first + 8) * 8,

@@ -20,7 +20,7 @@ def build(b):
 
     # Line card 0 holds a short and a long queue, and output 0 is busy
     b.queue(PORT, 3, 0, 100)
-    b.queue(PORT, 5, 0, 600)
+    b.queue(PORT, 5, 0, 300)
     for port in range(1, sizes.ports):
         b.queue(port, PORT, 0, QUEUE // 2)
         b.queue(port, (port + 1) % sizes.ports, 0, QUEUE)
