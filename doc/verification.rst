@@ -78,7 +78,12 @@ from the receive headers with RV set, and applies the best-effort resets
 from the register writes. A header update counts for departure slot d when
 its beat 0 reaches the pins by cycle T(d - 2), and a best-effort reset when
 it takes effect by cycle T(d - 2) + 4, which is the update timing of the
-state used for slot d + G + 1. A pair that has a baseline is
+state used for slot d + G + 1. The refresh of input i names the pair of its
+refresh pointer, which advances in every slot processed without a grant to
+input i. Without grants it has advanced once in every timer slot since
+``rst_n``, and the first slot processed (G + 3, whose row is taken in timer
+slot 0) departs in slot 3, so departure slot d names output (d - 3) mod
+PORTS, counted in slots of the epoch. A pair that has a baseline is
 refreshed with GR and the count of that baseline, because no grant exists
 outside a best-effort epoch, and a pair that waits sends neither GR nor a
 port or count. A slot whose baseline depends on where a reset falls inside
@@ -688,8 +693,11 @@ Grant                    RV and GR never together, port below PORTS, lead
                          departure
 Grant count              Each grant count one above the last one of the pair,
                          unless grants were lost, never a step back
-Refresh                  GR for output d mod PORTS with lead 0, never a step
-                         back
+Refresh                  GR for the output of the refresh pointer with lead 0,
+                         never a step back. The pointer advances in every
+                         slot without RV and is taken again from a GR after a
+                         header the scoreboard could not see (port off or bad
+                         CRC)
 No grant fields          Port, count and lead zero when neither RV nor GR is
                          set
 Credit field             CV set in every header, with the cumulative count of

@@ -1710,9 +1710,12 @@ class EpochModel:
                     records.append(Record(start, port, f"{head} {origin}", kind))
                     continue
 
-                # Refresh of pair (port, d mod PORTS), no grant and no best-effort cell
-                count = self.refresh(port, slot % sizes.ports, cut) \
-                    if build["scheduler_built"] else None
+                # The refresh pointer of an input advances in every slot processed
+                # without a grant to it. Without grants it has advanced once for
+                # every timer slot since rst_n, and the first slot processed,
+                # G + 3, departs in slot 3.
+                pair = (departure - SCHED_AHEAD) % sizes.ports
+                count = self.refresh(port, pair, cut) if build["scheduler_built"] else None
                 if count == "?":
                     records.append(Record(start, port, f"any {port} {start}", "any"))
                     continue
@@ -1721,7 +1724,7 @@ class EpochModel:
                     tail = "0 0 0 0"
                 else:
                     cell_flags = flags | FLAG_GR
-                    tail = f"{slot % sizes.ports} {count} 0 0"
+                    tail = f"{pair} {count} 0 0"
                 if cell is None:
                     text = (f"tx {port} {start} idle {TYPE_IDLE} {cell_flags} 0x000000 "
                             f"{frame} {slot} {tail} - - - -")

@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// eo_be_line_card.sv : line card with output_port queues and egress credits
+// eo_be_line_card.sv : line card with output queues and egress credits
 // ----------------------------------------------------------------------------
 
 class eo_be_line_card extends eo_line_card;
@@ -12,7 +12,7 @@ class eo_be_line_card extends eo_line_card;
   int          slots;
   bit          enabled;
 
-  // Output queues and request counts, per output_port
+  // Output queues and request counts, per output
   int          queued[];
   int          requested[];
   int          grants_seen[];
@@ -20,7 +20,7 @@ class eo_be_line_card extends eo_line_card;
   int          next_report;
   be_queue_t   arrivals[$];
 
-  // Grants held for stamped slots, and the slots this input_port may send in
+  // Grants held for stamped slots, and the slots this input may send in
   int          grants[int];
   bit          free_slot[int];
   int unsigned next_tag;
@@ -133,7 +133,7 @@ class eo_be_line_card extends eo_line_card;
     end else if (step == 0 && cycle <= rebaseline_until) begin
       // A grant in the window of a best-effort reset leaves the count as it is
     end else if (step == 0 || step > REQUEST_LIMIT) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: grant count %0d for output_port %0d after %0d",
+      eo_log::error(cycle, $sformatf("input %0d: grant count %0d for output %0d after %0d",
                                      port, count, output_port, grants_seen[output_port]));
     end else if (step > 1) begin
       requested[output_port] += step - 1;
@@ -142,15 +142,15 @@ class eo_be_line_card extends eo_line_card;
     grants_seen[output_port] = count;
 
     if (lead < LEAD_MIN || lead > LEAD_MAX) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: grant with lead %0d", port, lead));
+      eo_log::error(cycle, $sformatf("input %0d: grant with lead %0d", port, lead));
       return;
     end
     slot_index = cycle / CYCLES_PER_SLOT + lead;
     if (!free_slot.exists(slot_index)) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: grant to output_port %0d for slot %0d, in which the input_port is reserved or the slot is a control slot",
+      eo_log::error(cycle, $sformatf("input %0d: grant to output %0d for slot %0d, in which the input is reserved or the slot is a control slot",
                                      port, output_port, slot_index));
     end else if (grants.exists(slot_index)) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: second grant for slot %0d", port, slot_index));
+      eo_log::error(cycle, $sformatf("input %0d: second grant for slot %0d", port, slot_index));
     end else begin
       grants[slot_index] = output_port;
     end
@@ -163,7 +163,7 @@ class eo_be_line_card extends eo_line_card;
       requested[output_port] += step;
       synchronised[output_port] = 1;
     end else if (step > REQUEST_LIMIT) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: refresh %0d for output_port %0d steps back from %0d",
+      eo_log::error(cycle, $sformatf("input %0d: refresh %0d for output %0d steps back from %0d",
                                      port, count, output_port, grants_seen[output_port]));
       return;
     end else if (step > 0) begin
@@ -227,7 +227,7 @@ class eo_be_line_card extends eo_line_card;
       output_port = grants[current.slot_index];
       grants.delete(current.slot_index);
       if (queued[output_port] == 0) begin
-        eo_log::error(cycle, $sformatf("input_port %0d: grant for output_port %0d with no cell queued",
+        eo_log::error(cycle, $sformatf("input %0d: grant for output %0d with no cell queued",
                                        port, output_port));
       end else begin
         queued[output_port]--;

@@ -17,11 +17,11 @@ class eo_be_scoreboard;
   eo_be_line_card  cards[];
   eo_tx_checker    tx_checker;
 
-  // Grants seen at the transmit pins, by output_port and departure cycle
+  // Grants seen at the transmit pins, by output and departure cycle
   int              granted[longint];
   be_departure_t   due[longint];
 
-  // Cell being received per output_port, checked beat by beat
+  // Cell being received per output, checked beat by beat
   bit              receiving[];
   bit              receiving_idle[];
   be_departure_t   receiving_cell[];
@@ -34,6 +34,8 @@ class eo_be_scoreboard;
   int              refunds[];
   int              delivered[];
   bit              pool_checked[];
+  int              refresh_pointer[];
+  bit              pointer_known[];
   be_measure_t     measures[$];
   int              measured[$];
   int              quiet;
@@ -74,6 +76,8 @@ class eo_be_scoreboard;
     refunds          = new[ports];
     delivered        = new[ports];
     pool_checked     = new[ports];
+    refresh_pointer  = new[ports];
+    pointer_known    = new[ports];
     foreach (pool[p]) begin
       pool[p]         = epoch.pool.exists(p) ? epoch.pool[p] : 0;
       sent_on_port[p] = 0;
@@ -81,6 +85,7 @@ class eo_be_scoreboard;
       refunds[p]      = 0;
       delivered[p]    = 0;
       pool_checked[p] = 1;
+      pointer_known[p] = 0;
       receiving[p]    = 0;
     end
     measures = epoch.measures;
@@ -95,7 +100,7 @@ class eo_be_scoreboard;
   endfunction
 
   // A best-effort reset gives the pool back whatever is in flight, so the
-  // bound below no longer holds for that output_port
+  // bound below no longer holds for that output
   function void best_effort_reset(int cycle, int port);
     pool_checked[port]           = 0;
     cards[port].rebaseline_until = cycle + REBASELINE_CYCLES;
@@ -114,10 +119,10 @@ class eo_be_scoreboard;
         departure = cards[p].sent.pop_front();
         slot      = key(departure.output_port, departure.cycle);
         if (!granted.exists(slot) || granted[slot] != p) begin
-          eo_log::error(cycle, $sformatf("input_port %0d sent a best-effort cell for output_port %0d at %0d without a grant seen at the pins",
+          eo_log::error(cycle, $sformatf("input %0d sent a best-effort cell for output %0d at %0d without a grant seen at the pins",
                                          p, departure.output_port, departure.cycle));
         end else if (due.exists(slot)) begin
-          eo_log::error(cycle, $sformatf("two best-effort cells due at output_port %0d in cycle %0d",
+          eo_log::error(cycle, $sformatf("two best-effort cells due at output %0d in cycle %0d",
                                          departure.output_port, departure.cycle));
         end else begin
           due[slot] = departure;
@@ -138,13 +143,14 @@ class eo_be_scoreboard;
     if (beat == 0) begin
       receiving[port] = 0;
       if (valid) take_header(cycle, port, data);
+      else pointer_known[port] = 0;
       settle(cycle, port);
     end else if (receiving[port] && beat < beats) begin
       beat_t expected;
       expected = cell_beat(receiving_header[port], receiving_cell[port].seed,
                            receiving_idle[port], beat);
       if (!valid || data != expected) begin
-        eo_log::error(cycle, $sformatf("output_port %0d: best-effort cell from input_port %0d beat %0d differs",
+        eo_log::error(cycle, $sformatf("output %0d: best-effort cell from input %0d beat %0d differs",
                                        port, receiving_cell[port].source_port, beat));
         receiving[port] = 0;
       end
@@ -162,7 +168,7 @@ class eo_be_scoreboard;
       if (dropped_in_reset(due[slot])) begin
         held_drops++;
       end else if (kind != EXPECT_OFF && kind != EXPECT_ANY) begin
-        eo_log::error(cycle, $sformatf("output_port %0d: best-effort cell from input_port %0d (slot %0d/%0d) lost",
+        eo_log::error(cycle, $sformatf("output %0d: best-effort cell from input %0d (slot %0d/%0d) lost",
                                        port, due[slot].source_port, due[slot].source_frame,
                                        due[slot].source_slot));
       end
@@ -203,28 +209,31 @@ class eo_be_scoreboard;
     longint         slot;
 
     header = data[BEAT_W-1-:HEADER_W];
-    if (header_crc(header) != header[15:0]) return;
+    if (header_crc(header) != header[15:0]) begin
+      pointer_known[port] = 0;
+      return;
+    end
     unpack_header(header, fields);
     known      = tx_checker.kind_at(port, cycle, kind);
     slot_index = cycle / CYCLES_PER_SLOT;
     slot       = key(port, cycle);
 
-    // Best-effort cell or idle cell in a free output_port slot
+    // Best-effort cell or idle cell in a free output slot
     if (fields.cell_type == 2) begin
       sent_on_port[port]++;
       if (!due.exists(slot)) begin
-        eo_log::error(cycle, $sformatf("output_port %0d: best-effort cell tag 0x%06h not granted for this slot",
+        eo_log::error(cycle, $sformatf("output %0d: best-effort cell tag 0x%06h not granted for this slot",
                                        port, fields.tag));
       end else begin
         be_departure_t granted_cell;
         granted_cell = due[slot];
         if (fields.tag != granted_cell.tag || fields.frame != (slot_index / slots) % COUNT_MODULUS ||
             fields.slot != slot_index % slots) begin
-          eo_log::error(cycle, $sformatf("output_port %0d: best-effort header tag 0x%06h frame %0d slot %0d, expected tag 0x%06h from input_port %0d",
+          eo_log::error(cycle, $sformatf("output %0d: best-effort header tag 0x%06h frame %0d slot %0d, expected tag 0x%06h from input %0d",
                                          port, fields.tag, fields.frame, fields.slot, granted_cell.tag,
                                          granted_cell.source_port));
         end else if (data != cell_beat(header, granted_cell.seed, 0, 0)) begin
-          eo_log::error(cycle, $sformatf("output_port %0d: best-effort payload of beat 0 differs",
+          eo_log::error(cycle, $sformatf("output %0d: best-effort payload of beat 0 differs",
                                          port));
         end else begin
           receiving[port]        = 1;
@@ -245,7 +254,7 @@ class eo_be_scoreboard;
       if (fields.cell_type != 0 || fields.tag != 0 ||
           fields.frame != (slot_index / slots) % COUNT_MODULUS ||
           fields.slot != slot_index % slots || data != cell_beat(header, 0, 1, 0)) begin
-        eo_log::error(cycle, $sformatf("output_port %0d: free slot carries type %0d tag 0x%06h frame %0d slot %0d",
+        eo_log::error(cycle, $sformatf("output %0d: free slot carries type %0d tag 0x%06h frame %0d slot %0d",
                                        port, fields.cell_type, fields.tag, fields.frame,
                                        fields.slot));
       end else begin
@@ -258,25 +267,31 @@ class eo_be_scoreboard;
 
     // Credit field in every header
     if (!fields.flags[1] || fields.credit != sent_on_port[port] % COUNT_MODULUS) begin
-      eo_log::error(cycle, $sformatf("output_port %0d: CV %0d credit %0d, %0d best-effort cells sent",
+      eo_log::error(cycle, $sformatf("output %0d: CV %0d credit %0d, %0d best-effort cells sent",
                                      port, fields.flags[1], fields.credit, sent_on_port[port]));
     end
 
-    // Grant or refresh for this port as an input_port
+    // Grant or refresh for this port as an input
     if (fields.flags[2] && fields.flags[0]) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: RV and GR in one header", port));
+      eo_log::error(cycle, $sformatf("input %0d: RV and GR in one header", port));
     end else if (fields.flags[2]) begin
       take_grant(cycle, port, fields, int'(fields.cell_type));
     end else if (fields.flags[0]) begin
-      if (fields.port != slot_index % slots % ports || fields.lead != 0) begin
-        eo_log::error(cycle, $sformatf("input_port %0d: refresh for output_port %0d lead %0d in slot %0d",
-                                       port, fields.port, fields.lead, slot_index % slots));
+      if ((pointer_known[port] && fields.port != refresh_pointer[port]) || fields.port >= ports ||
+          fields.lead != 0) begin
+        eo_log::error(cycle, $sformatf("input %0d: refresh for output %0d lead %0d, pointer at %0d",
+                                       port, fields.port, fields.lead, refresh_pointer[port]));
       end else begin
         cards[port].refresh(cycle, fields.port, fields.count);
       end
-    end else if (fields.port != 0 || fields.count != 0 || fields.lead != 0) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: port %0d count %0d lead %0d without RV or GR",
-                                     port, fields.port, fields.count, fields.lead));
+      refresh_pointer[port] = (fields.port + 1) % ports;
+      pointer_known[port]   = 1;
+    end else begin
+      if (fields.port != 0 || fields.count != 0 || fields.lead != 0) begin
+        eo_log::error(cycle, $sformatf("input %0d: port %0d count %0d lead %0d without RV or GR",
+                                       port, fields.port, fields.count, fields.lead));
+      end
+      refresh_pointer[port] = (refresh_pointer[port] + 1) % ports;
     end
   endfunction
 
@@ -289,12 +304,12 @@ class eo_be_scoreboard;
     output_port    = int'(fields.port);
     departure = cycle + int'(fields.lead) * CYCLES_PER_SLOT + TARGET_LATENCY;
     if (output_port >= ports) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: grant to output_port %0d", input_port, output_port));
+      eo_log::error(cycle, $sformatf("input %0d: grant to output %0d", input_port, output_port));
       return;
     end
     if (tx_checker.kind_at(output_port, departure, kind) && kind != EXPECT_BE &&
         kind != EXPECT_ANY && kind != EXPECT_OFF) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: grant to output_port %0d, which is reserved in slot %0d",
+      eo_log::error(cycle, $sformatf("input %0d: grant to output %0d, which is reserved in slot %0d",
                                      input_port, output_port, departure / CYCLES_PER_SLOT - 6));
     end
     // A slot whose cell cannot reach the pins before the epoch ends has no
@@ -302,7 +317,7 @@ class eo_be_scoreboard;
     if (departure - TARGET_LATENCY + WINDOW_LAST >= end_cycle) return;
 
     if (granted.exists(key(output_port, departure))) begin
-      eo_log::error(cycle, $sformatf("output_port %0d granted twice for departure %0d", output_port,
+      eo_log::error(cycle, $sformatf("output %0d granted twice for departure %0d", output_port,
                                      departure));
     end
     if (held_when(input_port, cycle - GRANT_TAKEN) || held_when(output_port, cycle - GRANT_TAKEN)) begin
@@ -315,7 +330,7 @@ class eo_be_scoreboard;
     // Credits in flight never exceed the pool
     in_flight = grants_to[output_port] - refunds[output_port] - cards[output_port].credits_reported;
     if (pool_checked[output_port] && in_flight > pool[output_port]) begin
-      eo_log::error(cycle, $sformatf("output_port %0d: %0d cells granted beyond the credit returned, pool %0d",
+      eo_log::error(cycle, $sformatf("output %0d: %0d cells granted beyond the credit returned, pool %0d",
                                      output_port, in_flight, pool[output_port]));
     end
 
@@ -335,7 +350,7 @@ class eo_be_scoreboard;
     end
     foreach (cards[p]) begin
       if (cards[p].backlog() != 0 || cards[p].grants.num() != 0) begin
-        eo_log::error(cycle, $sformatf("quiet point: input_port %0d still holds %0d cells and %0d grants",
+        eo_log::error(cycle, $sformatf("quiet point: input %0d still holds %0d cells and %0d grants",
                                        p, cards[p].backlog(), cards[p].grants.num()));
       end
       if (cards[p].credits_reported != cards[p].egress_cells) begin
@@ -352,7 +367,7 @@ class eo_be_scoreboard;
     for (int p = 0; p < ports; p++) settle(cycle - cycle % CYCLES_PER_SLOT, p);
     foreach (granted[slot]) begin
       if (int'(slot & 64'hFFFF_FFFF) < cycle && due.exists(slot)) begin
-        eo_log::error(cycle, $sformatf("best-effort cell due in cycle %0d at output_port %0d never seen",
+        eo_log::error(cycle, $sformatf("best-effort cell due in cycle %0d at output %0d never seen",
                                        int'(slot & 64'hFFFF_FFFF), int'(slot >> 32)));
       end
     end
