@@ -7,20 +7,20 @@ module eo_credit_scheduler #(
     parameter int SLOTS   = eo_pkg::SLOTS_PER_FRAME,
     parameter int CONTROL = eo_pkg::CONTROL_PERIOD
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    eo_timer_if.sink                                    timer,
-    eo_port_ctrl_if.unit                                port_ctrl,
-    eo_rx_hdr_if.sched                                  headers,
-    eo_cal_sched_if.sched                               calendar,
-    eo_ring_if.sched                                    ring,
-    eo_grant_tx_if.sched                                grants,
-    eo_event_if.sched                                   events,
-    output logic                                        ring_empty,
-    output logic [PORTS-1:0][eo_pkg::COUNT_W-1:0]       credit_pool,
-    input  logic [PORTS-1:0]                            credit_init_write,
-    input  logic [eo_pkg::COUNT_W-1:0]                  credit_init_value,
-    input  logic [PORTS-1:0][eo_pkg::COUNT_W-1:0]       credit_init
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+           eo_timer_if.sink                                                 timer,
+           eo_port_ctrl_if.unit                                             port_ctrl,
+           eo_rx_hdr_if.sched                                               headers,
+           eo_cal_sched_if.sched                                            calendar,
+           eo_ring_if.sched                                                 ring,
+           eo_grant_tx_if.sched                                             grants,
+           eo_event_if.sched                                                events,
+    output logic                                                            ring_empty,
+    output logic                 [          PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_pool,
+    input  logic                 [          PORTS-1:0]                      credit_init_write,
+    input  logic                 [eo_pkg::COUNT_W-1:0]                      credit_init_value,
+    input  logic                 [          PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_init
 );
   import eo_pkg::*;
 
@@ -47,9 +47,10 @@ module eo_credit_scheduler #(
     $error("eo_credit_scheduler: PORTS and SLOTS must be powers of two, PORTS >= 4");
   end
 
-  // The strobe position comes from the row, not the timer
-  logic unused_timer;
-  assign unused_timer = ^{timer.cycle, timer.slot, timer.frame, headers.valid};
+  // The strobe is timed from the row, the header valid adds nothing to the
+  // request and credit valids, and slot bits above the frame length are zero
+  logic unused_inputs;
+  assign unused_inputs = ^{timer.cycle, timer.slot, timer.frame, headers.valid, calendar.slot};
 
   // ==========================================================================
   // Slot pipeline
@@ -90,15 +91,14 @@ module eo_credit_scheduler #(
     end
   end
 
-  assign schedulable  = port_ctrl.rx_active & port_ctrl.tx_active;
+  assign schedulable = port_ctrl.rx_active & port_ctrl.tx_active;
 
-  logic [PORTS-1:0]    input_free_q;
-  logic [PORTS-1:0]    output_free_q;
-  logic                best_effort_row_q;
-  logic [INDEX_W-1:0]  first_diagonal_q;
-  logic [RING_W-1:0]   ring_index_q;
-  logic [LEAD_W-1:0]   lead_q;
-  logic [INDEX_W-1:0]  refresh_port_q;
+  logic [  PORTS-1:0] input_free_q;
+  logic [  PORTS-1:0] output_free_q;
+  logic               best_effort_row_q;
+  logic [INDEX_W-1:0] first_diagonal_q;
+  logic [ RING_W-1:0] ring_index_q;
+  logic [ LEAD_W-1:0] lead_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,21 +117,17 @@ module eo_credit_scheduler #(
       first_diagonal_q <= calendar.slot[INDEX_W-1:0];
       ring_index_q     <= RING_W'({calendar.frame, calendar.slot[ROW_ADDR_W-1:0]});
       lead_q           <= port_ctrl.grant_lead;
-      refresh_port_q   <= INDEX_W'(calendar.slot - SLOT_W'(port_ctrl.grant_lead));
     end
   end
-
-  logic unused_row_bits;
-  assign unused_row_bits = ^calendar.slot;
 
   // ==========================================================================
   // Requests and matching
   // ==========================================================================
 
-  logic [PORTS-1:0][PORTS-1:0] pair_request;
-  logic [PORTS-1:0][PORTS-1:0] request;
-  logic [PORTS-1:0]            pool_ready;
-  logic [PORTS-1:0]            match_grant;
+  logic [PORTS-1:0][ PORTS-1:0] pair_request;
+  logic [PORTS-1:0][ PORTS-1:0] request;
+  logic [PORTS-1:0]             pool_ready;
+  logic [PORTS-1:0]             match_grant;
   logic [PORTS-1:0][PORT_W-1:0] match_port;
 
   always_comb begin
@@ -156,16 +152,19 @@ module eo_credit_scheduler #(
   // ==========================================================================
   // Grants held for the rest of the slot
   // ==========================================================================
+  // Each input walks a refresh pointer over its outputs, one step for every
+  // slot that does not grant it, so a busy input still refreshes every pair.
 
-  logic [PORTS-1:0]              slot_grant_q;
-  logic [PORTS-1:0][PORT_W-1:0]  slot_port_q;
-  logic [PORTS-1:0]              output_grant_q;
-  logic [PORTS-1:0][PORT_W-1:0]  output_select_q;
-  logic [RING_W-1:0]             hold_ring_index_q;
-  logic [LEAD_W-1:0]             hold_lead_q;
-  logic [INDEX_W-1:0]            hold_refresh_port_q;
-  logic [PORTS-1:0]              output_grant;
-  logic [PORTS-1:0][PORT_W-1:0]  output_select;
+  logic [  PORTS-1:0]             slot_grant_q;
+  logic [  PORTS-1:0][PORT_W-1:0] slot_port_q;
+  logic [  PORTS-1:0]             output_grant_q;
+  logic [  PORTS-1:0][PORT_W-1:0] output_select_q;
+  logic [ RING_W-1:0]             hold_ring_index_q;
+  logic [ LEAD_W-1:0]             hold_lead_q;
+  logic [  PORTS-1:0][INDEX_W-1:0] refresh_pointer_q;
+  logic [  PORTS-1:0][INDEX_W-1:0] hold_refresh_port_q;
+  logic [  PORTS-1:0]             output_grant;
+  logic [  PORTS-1:0][PORT_W-1:0] output_select;
 
   always_comb begin
     output_grant  = '0;
@@ -182,11 +181,17 @@ module eo_credit_scheduler #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_grant_q   <= '0;
-      output_grant_q <= '0;
+      slot_grant_q        <= '0;
+      output_grant_q      <= '0;
+      refresh_pointer_q   <= '0;
+      hold_refresh_port_q <= '0;
     end else if (stage[HOLD_STAGE]) begin
-      slot_grant_q   <= match_grant;
-      output_grant_q <= output_grant;
+      slot_grant_q        <= match_grant;
+      output_grant_q      <= output_grant;
+      hold_refresh_port_q <= refresh_pointer_q;
+      for (int port = 0; port < PORTS; port++) begin
+        if (!match_grant[port]) refresh_pointer_q[port] <= refresh_pointer_q[port] + 1'b1;
+      end
     end
   end
 
@@ -196,7 +201,6 @@ module eo_credit_scheduler #(
       output_select_q     <= output_select;
       hold_ring_index_q   <= ring_index_q;
       hold_lead_q         <= lead_q;
-      hold_refresh_port_q <= refresh_port_q;
     end
   end
 
@@ -226,8 +230,9 @@ module eo_credit_scheduler #(
     if (!rst_n) begin
       grant_coming_q <= '0;
     end else begin
-      grant_coming_q <= {grant_coming_q[APPLY_STAGE-1:LOAD_STAGE+1],
-                         stage[LOAD_STAGE] && request != '0};
+      grant_coming_q <= {
+        grant_coming_q[APPLY_STAGE-1:LOAD_STAGE+1], stage[LOAD_STAGE] && request != '0
+      };
     end
   end
 
@@ -237,12 +242,12 @@ module eo_credit_scheduler #(
   // Update delays
   // ==========================================================================
 
-  logic [CREDIT_DELAY:1][PORTS-1:0]              credit_valid_q;
-  logic [CREDIT_DELAY:1][PORTS-1:0][COUNT_W-1:0] credit_count_q;
-  logic [REFUND_DELAY:1][PORTS-1:0]              refund_q;
-  logic [ WRITE_DELAY:1][PORTS-1:0]              init_write_q;
-  logic [ WRITE_DELAY:1][COUNT_W-1:0]            init_value_q;
-  logic [ WRITE_DELAY:1][PORTS-1:0]              be_reset_q;
+  logic [CREDIT_DELAY:1][  PORTS-1:0]              credit_valid_q;
+  logic [CREDIT_DELAY:1][  PORTS-1:0][COUNT_W-1:0] credit_count_q;
+  logic [REFUND_DELAY:1][  PORTS-1:0]              refund_q;
+  logic [ WRITE_DELAY:1][  PORTS-1:0]              init_write_q;
+  logic [ WRITE_DELAY:1][COUNT_W-1:0]              init_value_q;
+  logic [ WRITE_DELAY:1][  PORTS-1:0]              be_reset_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,12 +268,12 @@ module eo_credit_scheduler #(
     init_value_q   <= {init_value_q[WRITE_DELAY-1:1], credit_init_value};
   end
 
-  logic [PORTS-1:0]              credit_step;
-  logic [PORTS-1:0][COUNT_W-1:0] credit_count;
-  logic [PORTS-1:0]              refund;
-  logic [PORTS-1:0]              init_write;
-  logic [COUNT_W-1:0]            init_value;
-  logic [PORTS-1:0]              be_reset;
+  logic [  PORTS-1:0]              credit_step;
+  logic [  PORTS-1:0][COUNT_W-1:0] credit_count;
+  logic [  PORTS-1:0]              refund;
+  logic [  PORTS-1:0]              init_write;
+  logic [COUNT_W-1:0]              init_value;
+  logic [  PORTS-1:0]              be_reset;
 
   assign credit_step  = credit_valid_q[CREDIT_DELAY];
   assign credit_count = credit_count_q[CREDIT_DELAY];
@@ -277,9 +282,29 @@ module eo_credit_scheduler #(
   assign init_value   = init_value_q[WRITE_DELAY];
   assign be_reset     = be_reset_q[WRITE_DELAY];
 
-  // A CREDIT_INIT write reaches its pool three cycles after the register
-  logic init_pending;
+  // A CREDIT_INIT write reaches its pool three cycles after the register, and
+  // updates still in the window before it clamp to the old value. Writes are
+  // APB accesses, so one old value is enough.
+  logic                            init_pending;
+  logic [COUNT_W-1:0]              old_init_q;
+  logic [  PORTS-1:0][COUNT_W-1:0] pool_limit;
+
   assign init_pending = init_write_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (credit_init_write != '0) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (credit_init_write[port]) old_init_q <= credit_init[port];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      pool_limit[port] = (init_write_q[WRITE_DELAY-1][port] || init_write_q[WRITE_DELAY-2][port]) ?
+          old_init_q : credit_init[port];
+    end
+  end
 
   // ==========================================================================
   // Credit pools
@@ -308,16 +333,16 @@ module eo_credit_scheduler #(
     for (int port = 0; port < PORTS; port++) begin
       logic [COUNT_W-1:0] pool;
       logic [COUNT_W-1:0] increase;
-      logic [COUNT_W:0]   sum;
+      logic [  COUNT_W:0] sum;
 
-      pool                    = pool_q[port];
-      credit_base_next[port]  = credit_base_q[port];
-      credit_wait_next[port]  = credit_wait_q[port] || be_reset[port];
-      credit_excess[port]     = 1'b0;
-      refund_excess[port]     = 1'b0;
-      credit_backward[port]   = 1'b0;
-      increase                = credit_count[port] - credit_base_q[port];
-      sum                     = '0;
+      pool                   = pool_q[port];
+      credit_base_next[port] = credit_base_q[port];
+      credit_wait_next[port] = credit_wait_q[port] || be_reset[port];
+      credit_excess[port]    = 1'b0;
+      refund_excess[port]    = 1'b0;
+      credit_backward[port]  = 1'b0;
+      increase               = credit_count[port] - credit_base_q[port];
+      sum                    = '0;
 
       if (init_write[port]) pool = init_value;
       else if (be_reset[port]) pool = credit_init[port];
@@ -331,8 +356,8 @@ module eo_credit_scheduler #(
         end else begin
           credit_base_next[port] = credit_count[port];
           sum = {1'b0, pool} + {1'b0, increase};
-          if (sum > {1'b0, credit_init[port]}) begin
-            pool                = credit_init[port];
+          if (sum > {1'b0, pool_limit[port]}) begin
+            pool                = pool_limit[port];
             credit_excess[port] = 1'b1;
           end else begin
             pool = sum[COUNT_W-1:0];
@@ -341,8 +366,8 @@ module eo_credit_scheduler #(
       end
 
       if (refund[port]) begin
-        if (pool >= credit_init[port]) begin
-          pool                = credit_init[port];
+        if (pool >= pool_limit[port]) begin
+          pool                = pool_limit[port];
           refund_excess[port] = 1'b1;
         end else begin
           pool = pool + 1'b1;
@@ -372,7 +397,17 @@ module eo_credit_scheduler #(
     for (int port = 0; port < PORTS; port++) pool_ready[port] = pool_q[port] != '0;
   end
 
-  assign credit_pool = pool_q;
+  // CREDIT_POOL reads the value of a CREDIT_INIT write or BE_RESET from the
+  // cycle after it, ahead of the pool load
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      credit_pool[port] = pool_q[port];
+      for (int step = WRITE_DELAY; step >= 1; step--) begin
+        if (init_write_q[step][port]) credit_pool[port] = init_value_q[step];
+        else if (be_reset_q[step][port]) credit_pool[port] = credit_init[port];
+      end
+    end
+  end
 
   // ==========================================================================
   // Pair state, one block per input
@@ -394,7 +429,7 @@ module eo_credit_scheduler #(
         .header_count  (headers.request_count[input_index]),
         .be_reset      (be_reset[input_index]),
         .refresh_cycle (stage[REFRESH_STAGE]),
-        .refresh_port  (PORT_W'(hold_refresh_port_q)),
+        .refresh_port  (PORT_W'(hold_refresh_port_q[input_index])),
         .refresh_sample(stage[UPDATE_STAGE]),
         .apply_cycle   (stage[APPLY_STAGE]),
         .apply_grant   (slot_grant_q[input_index]),
@@ -430,8 +465,7 @@ module eo_credit_scheduler #(
       for (int port = 0; port < PORTS; port++) begin
         logic [2:0] requests;
         logic [2:0] excesses;
-        requests = 3'(request_queue_q[port]) + 3'(header_error[port]) +
-            3'(credit_backward_q[port]);
+        requests = 3'(request_queue_q[port]) + 3'(header_error[port]) + 3'(credit_backward_q[port]);
         excesses = 3'(excess_queue_q[port]) + 3'(credit_excess[port]) + 3'(refund_excess[port]);
         request_error_q[port] <= requests != '0;
         request_queue_q[port] <= (requests == '0) ? 2'd0 : 2'(requests - 1'b1);
@@ -451,9 +485,9 @@ module eo_credit_scheduler #(
   logic                          strobe_q;
   logic [PORTS-1:0]              field_grant_q;
   logic [PORTS-1:0]              field_refresh_q;
-  logic [PORTS-1:0][PORT_W-1:0]  field_port_q;
+  logic [PORTS-1:0][ PORT_W-1:0] field_port_q;
   logic [PORTS-1:0][COUNT_W-1:0] field_count_q;
-  logic [PORTS-1:0][LEAD_W-1:0]  field_lead_q;
+  logic [PORTS-1:0][ LEAD_W-1:0] field_lead_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -474,7 +508,7 @@ module eo_credit_scheduler #(
             field_count_q[port] <= grant_count[port];
             field_lead_q[port]  <= hold_lead_q;
           end else begin
-            field_port_q[port]  <= PORT_W'(hold_refresh_port_q);
+            field_port_q[port]  <= PORT_W'(hold_refresh_port_q[port]);
             field_count_q[port] <= refresh_ready[port] ? refresh_count[port] : '0;
             field_lead_q[port]  <= '0;
           end

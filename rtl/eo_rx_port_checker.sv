@@ -37,6 +37,8 @@ module eo_rx_port_checker #(
     input logic [eo_pkg::DESKEW_CELLS-1:0][eo_pkg::TYPE_W-1:0] tag_type_q,
     input logic                                                ram_write,
     input logic [          RAM_ADDR_W-1:0]                     ram_write_address,
+    input logic                                                ram_write_q,
+    input logic [          RAM_ADDR_W-1:0]                     ram_write_address_q,
     input logic                                                ram_read,
     input logic [          RAM_ADDR_W-1:0]                     ram_read_address,
 
@@ -107,11 +109,12 @@ module eo_rx_port_checker #(
   logic                           crc_error;
   logic                           loss;
   logic                           duplicate;
+  logic                           storable;
   logic                           store;
   logic                           header_drop;
 
-  assign expected_header = rx_valid_q && rx_active &&
-      (model_state_q == RX_HUNT || model_left_q == '0);
+  // rx_valid_q already holds rx_active of the pin cycle
+  assign expected_header = rx_valid_q && (model_state_q == RX_HUNT || model_left_q == '0);
   assign accept = expected_header && header_good && (model_state_q == RX_SYNC ||
       (model_state_q == RX_PRESYNC && int'(model_good_q) == RX_SYNC_HEADERS - 1));
   assign crc_error = expected_header && !header_good && model_state_q == RX_SYNC;
@@ -153,8 +156,11 @@ module eo_rx_port_checker #(
     end
   end
 
-  assign store       = accept && header_stored && in_window && !duplicate;
-  assign header_drop = accept && header_type != CELL_IDLE && !store;
+  // A cell checked in the first cycle of a port reset is not stored and not
+  // counted as dropped
+  assign storable    = accept && header_stored && in_window && !duplicate;
+  assign store       = storable && rx_active;
+  assign header_drop = accept && header_type != CELL_IDLE && !storable;
 
   // ==========================================================================
   // Reference cell tracking
@@ -398,7 +404,7 @@ module eo_rx_port_checker #(
 
   a_no_read_write_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(ram_write && ram_read && ram_write_address == ram_read_address));
+      !(ram_write_q && ram_read && ram_write_address_q == ram_read_address));
 
   // ==========================================================================
   // Cell output
@@ -510,6 +516,8 @@ bind eo_rx_port eo_rx_port_checker #(
     .tag_type_q       (tag_type_q),
     .ram_write        (ram_write),
     .ram_write_address(ram_write_address),
+    .ram_write_q      (ram_write_q),
+    .ram_write_address_q(ram_write_address_q),
     .ram_read         (ram_read),
     .ram_read_address (ram_read_address),
     .cell_first       (cell_first),
