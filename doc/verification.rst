@@ -781,8 +781,10 @@ Case                     Checks                                               Re
                          input backlogged to every output (400 cells a
                          queue, pool 96), fill over three frames (target 4)
 ``be_long_queue``        33,000 cells queued at input 3 for output 7, which   SR-2
-                         are never reserved, reports past the limit for 200
-                         slots, every cell delivered (pool 96)
+                         are never reserved, reports past the limit until
+                         100 slots after the switch, so the element must
+                         refuse them, then every cell delivered across the
+                         wrap of the 16-bit counts (pool 96)
 ``be_rebaseline``        BE_RESET of port 0 under traffic while line card 0   SR-3
                          holds 100 cells for output 3 and 300 for output 5,
                          re-baseline from the next headers, every cell

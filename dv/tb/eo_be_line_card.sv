@@ -117,9 +117,10 @@ class eo_be_line_card extends eo_line_card;
   // Transmit headers seen by this card
   // ==========================================================================
 
-  // A count step of 2^15 or more is taken as a step back
+  // Grant counts are kept unwrapped, so the request limit compares like with
+  // like after the 16-bit count wraps. A step of 2^15 or more is a step back.
   function int count_step(int count, int output_port);
-    return (count - grants_seen[output_port] + COUNT_MODULUS) % COUNT_MODULUS;
+    return (count - grants_seen[output_port] % COUNT_MODULUS + COUNT_MODULUS) % COUNT_MODULUS;
   endfunction
 
   function void grant(int cycle, int output_port, int count, int lead);
@@ -129,7 +130,9 @@ class eo_be_line_card extends eo_line_card;
     step = count_step(count, output_port);
     if (!synchronised[output_port]) begin
       requested[output_port] += step - 1;
+      grants_seen[output_port] += step;
       synchronised[output_port] = 1;
+      step = 0;
     end else if (step == 0 && cycle <= rebaseline_until) begin
       // A grant in the window of a best-effort reset leaves the count as it is
     end else if (step == 0 || step > REQUEST_LIMIT) begin
@@ -139,7 +142,7 @@ class eo_be_line_card extends eo_line_card;
       requested[output_port] += step - 1;
       lost_found += step - 1;
     end
-    grants_seen[output_port] = count;
+    if (step <= REQUEST_LIMIT) grants_seen[output_port] += step;
 
     if (lead < LEAD_MIN || lead > LEAD_MAX) begin
       eo_log::error(cycle, $sformatf("input %0d: grant with lead %0d", port, lead));
@@ -170,7 +173,7 @@ class eo_be_line_card extends eo_line_card;
       requested[output_port] += step;
       lost_found += step;
     end
-    grants_seen[output_port] = count;
+    grants_seen[output_port] += step;
   endfunction
 
   function void arm_tx_error(window_t window);

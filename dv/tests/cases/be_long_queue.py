@@ -32,8 +32,9 @@ def build(b):
     b.write(REG_CTRL, CTRL_ENABLE | CTRL_BE_ENABLE, cycle=(first + 8) * 8,
             label="best effort on")
 
-    # Reports past the limit for a while are refused, and the queue keeps draining
-    b.overrun(PORT, (first + 400) * 8, (first + 600) * 8)
+    # Reports past the limit are refused until the card keeps to it again. The
+    # first report sets the baseline, so the refusal hits the reports after it.
+    b.overrun(PORT, 0, (first + 100) * 8)
 
     frames = (QUEUE + 2 * OTHER) // len(sizes.data_rows()) + 2
     quiet = b.best_effort_stop((first + frames * sizes.slots) * 8, POOL)
