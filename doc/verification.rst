@@ -806,7 +806,36 @@ Case                     Checks                                               Re
                          CREDIT_INIT
 ======================== ==================================================== =============
 
-9.6 Limits
+9.6 Results
+-----------
+
+The results in the following table were measured with the cases of this
+section and the two cases of section 4 that send RV counts, at seed 1, on the
+element with the credit scheduler, each run as
+``make build/results/full/<case>.log``. The fill of ``be_half_calendar`` is
+target 4.
+
+======================== ======== ===========================================
+Case                     Result   Figures
+======================== ======== ===========================================
+``be_half_calendar``     pass     48,308 best-effort cells in 48,384 free
+                                  pairs over three frames, 99.84 %
+``be_lost_grant``        pass     7,680 cells, 3 grants corrupted, found and
+                                  requested again
+``be_idle_crc``          pass     7,680 cells, 3 grants skipped on the
+                                  corrupted slots and requested again
+``be_rebaseline``        pass     2,260 cells
+``be_lead``              pass     9,600 cells
+``be_port_reset``        fail     a_no_event_inactive of the receive port
+                                  checker at the PORT_RESET write, as in
+                                  ``port_reset``
+``be_long_queue``        not run  Needs the line-card fix for the 16-bit
+                                  count wrap, see below
+``basic`` (full, proof)  pass     GR refresh of every pair
+``credit_pool``          pass
+======================== ======== ===========================================
+
+9.7 Limits
 ----------
 
 The following points are not covered by the best-effort cases:
