@@ -85,7 +85,7 @@ named in each row. Targets are the element's requirements.
 | Permutations, full 32 x 32 demand | at most 994 | at most 623 (seeds 1 to 10), 584 to 636 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 15,306 | `make engine-test` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 92.348 % (missed, misses listed per row) | `make engine-spacing` (RTL), `make spacing` (model) |
-| Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured, credit scheduler not built | |
+| Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.84 % (48,308 cells in 48,384 free pairs over three frames, every input backlogged) | `make build/results/full/be_half_calendar.log` |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 122,799 cells, 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +138 ps (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 877,943 cells (117,132 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros | `make synth` |
@@ -97,11 +97,11 @@ named in each row. Targets are the element's requirements.
 
 Each entry below is a missing feature, a missed target or a test that fails.
 
-- The credit scheduler for best-effort traffic is not built. The grant ring
-  stays empty, no transmit header carries a grant or a grant-count refresh,
-  CREDIT_POOL reads zero, and target 4 is not measured. The case
-  `credit_pool` fails for this reason and is reported by `make ci` without
-  failing it.
+- `be_port_reset` and `port_reset` stop on the receive-port assertion
+  `a_no_event_inactive` in the cycles after their PORT_RESET write.
+- `be_long_queue` has not been run on the current testbench. Its earlier run
+  found a testbench fault (line-card grant counts compared after the 16-bit
+  wrap), which is fixed.
 - Target 3 is missed: 92.348 % of connections have no gap above
   2 x 1,008 / k, against 95 %. Two walk-back rules were measured (least D'
   at 89.991 % and the shorter-piece rule now specified at 92.348 %), and no
