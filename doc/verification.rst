@@ -782,9 +782,9 @@ Case                     Checks                                               Re
                          queue, pool 96), fill over three frames (target 4)
 ``be_long_queue``        33,000 cells queued at input 3 for output 7, which   SR-2
                          are never reserved, reports past the limit until
-                         100 slots after the switch, so the element must
-                         refuse them, then every cell delivered across the
-                         wrap of the 16-bit counts (pool 96)
+                         100 slots after the switch, then every cell
+                         delivered across the wrap of the 16-bit counts
+                         (pool 96)
 ``be_rebaseline``        BE_RESET of port 0 under traffic while line card 0   SR-3
                          holds 100 cells for output 3 and 300 for output 5,
                          re-baseline from the next headers, every cell
@@ -829,8 +829,7 @@ Case                     Result   Figures
 ``be_port_reset``        fail     a_no_event_inactive of the receive port
                                   checker at the PORT_RESET write, as in
                                   ``port_reset``
-``be_long_queue``        not run  Needs the line-card fix for the 16-bit
-                                  count wrap, see below
+``be_long_queue``        pass     33,400 cells, grant counts past 2^16
 ``basic`` (full, proof)  pass     GR refresh of every pair
 ``credit_pool``          pass
 ======================== ======== ===========================================
@@ -841,8 +840,9 @@ Case                     Result   Figures
 The following points are not covered by the best-effort cases:
 
 * REQUEST_ERROR and UNUSED_GRANT counts are not compared, because the model
-  does not track grants. ``be_long_queue`` therefore shows that reports past
-  the limit do no harm, not that they are counted.
+  does not track grants. A report past the limit that the element took would
+  give the same outstanding count modulo 2^16, so ``be_long_queue`` shows
+  that such reports do no harm, not that they are refused and counted.
 * The in-flight bound of an output is not checked after a best-effort reset
   of that port, because the reset gives the pool back whatever is in flight.
 * CREDIT_ERROR and PORT_ALARM are masked in best-effort epochs, because a

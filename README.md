@@ -99,9 +99,8 @@ Each entry below is a missing feature, a missed target or a test that fails.
 
 - `be_port_reset` and `port_reset` stop on the receive-port assertion
   `a_no_event_inactive` in the cycles after their PORT_RESET write.
-- `be_long_queue` has not been run on the current testbench. Its earlier run
-  found a testbench fault (line-card grant counts compared after the 16-bit
-  wrap), which is fixed.
+- REQUEST_ERROR and UNUSED_GRANT counts are not compared in the best-effort
+  cases, so the refusal of a request report past the limit is not observed.
 - Target 3 is missed: 92.348 % of connections have no gap above
   2 x 1,008 / k, against 95 %. Two walk-back rules were measured (least D'
   at 89.991 % and the shorter-piece rule now specified at 92.348 %), and no
