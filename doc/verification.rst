@@ -79,7 +79,12 @@ from the receive headers with RV set, and applies the best-effort resets
 from the register writes. A header update counts for departure slot d when
 its beat 0 reaches the pins by cycle T(d - 2), and a best-effort reset when
 it takes effect by cycle T(d - 2) + 4, which is the update timing of the
-state used for slot d + G + 1. A pair that has a baseline is
+state used for slot d + G + 1. The refresh of input i names the pair of its
+refresh pointer, which advances in every slot processed without a grant to
+input i. Without grants it has advanced once in every timer slot since
+``rst_n``, and the first slot processed (G + 3, whose row is taken in timer
+slot 0) departs in slot 3, so departure slot d names output (d - 3) mod
+PORTS, counted in slots of the epoch. A pair that has a baseline is
 refreshed with GR and the count of that baseline, because no grant exists
 outside a best-effort epoch, and a pair that waits sends neither GR nor a
 port or count. A slot whose baseline depends on where a reset falls inside
@@ -874,8 +879,11 @@ Grant                    RV and GR never together, port below PORTS, lead
                          departure
 Grant count              Each grant count one above the last one of the pair,
                          unless grants were lost, never a step back
-Refresh                  GR for output d mod PORTS with lead 0, never a step
-                         back
+Refresh                  GR for the output of the refresh pointer with lead 0,
+                         never a step back. The pointer advances in every
+                         slot without RV and is taken again from a GR after a
+                         header the scoreboard could not see (port off or bad
+                         CRC)
 No grant fields          Port, count and lead zero when neither RV nor GR is
                          set
 Credit field             CV set in every header, with the cumulative count of
@@ -959,10 +967,12 @@ Case                     Checks                                               Re
                          input backlogged to every output (400 cells a
                          queue, pool 96), fill over three frames (target 4)
 ``be_long_queue``        33,000 cells queued at input 3 for output 7, which   SR-2
-                         are never reserved, reports past the limit for 200
-                         slots, every cell delivered (pool 96)
+                         are never reserved, reports past the limit until
+                         100 slots after the switch, then every cell
+                         delivered across the wrap of the 16-bit counts
+                         (pool 96)
 ``be_rebaseline``        BE_RESET of port 0 under traffic while line card 0   SR-3
-                         holds 100 cells for output 3 and 600 for output 5,
+                         holds 100 cells for output 3 and 300 for output 5,
                          re-baseline from the next headers, every cell
                          delivered, pools back to CREDIT_INIT
 ``be_port_reset``        PORT_RESET of port 9 for 30 slots while every input  SR-5, DR-7
@@ -982,14 +992,43 @@ Case                     Checks                                               Re
                          CREDIT_INIT
 ======================== ==================================================== =============
 
-10.6 Limits
+10.6 Results
+------------
+
+The results in the following table were measured with the cases of this
+section and the two cases of section 4 that send RV counts, at seed 1, on the
+element with the credit scheduler, each run as
+``make build/results/full/<case>.log``. The fill of ``be_half_calendar`` is
+target 4.
+
+======================== ======== ===========================================
+Case                     Result   Figures
+======================== ======== ===========================================
+``be_half_calendar``     pass     48,308 best-effort cells in 48,384 free
+                                  pairs over three frames, 99.84 %
+``be_lost_grant``        pass     7,680 cells, 3 grants corrupted, found and
+                                  requested again
+``be_idle_crc``          pass     7,680 cells, 3 grants skipped on the
+                                  corrupted slots and requested again
+``be_rebaseline``        pass     2,260 cells
+``be_lead``              pass     9,600 cells
+``be_port_reset``        fail     a_no_event_inactive of the receive port
+                                  checker at the PORT_RESET write, as in
+                                  ``port_reset``
+``be_long_queue``        pass     33,400 cells, grant counts past 2^16
+``basic`` (full, proof)  pass     GR refresh of every pair
+``credit_pool``          pass
+======================== ======== ===========================================
+
+10.7 Limits
 -----------
 
 The following points are not covered by the best-effort cases:
 
 * REQUEST_ERROR and UNUSED_GRANT counts are not compared, because the model
-  does not track grants. ``be_long_queue`` therefore shows that reports past
-  the limit do no harm, not that they are counted.
+  does not track grants. A report past the limit that the element took would
+  give the same outstanding count modulo 2^16, so ``be_long_queue`` shows
+  that such reports do no harm, not that they are refused and counted.
 * The in-flight bound of an output is not checked after a best-effort reset
   of that port, because the reset gives the pool back whatever is in flight.
 * CREDIT_ERROR and PORT_ALARM are masked in best-effort epochs, because a

@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// eo_be_line_card.sv : line card with output_port queues and egress credits
+// eo_be_line_card.sv : line card with output queues and egress credits
 // ----------------------------------------------------------------------------
 
 class eo_be_line_card extends eo_line_card;
@@ -12,7 +12,7 @@ class eo_be_line_card extends eo_line_card;
   int          slots;
   bit          enabled;
 
-  // Output queues and request counts, per output_port
+  // Output queues and request counts, per output
   int          queued[];
   int          requested[];
   int          grants_seen[];
@@ -20,7 +20,7 @@ class eo_be_line_card extends eo_line_card;
   int          next_report;
   be_queue_t   arrivals[$];
 
-  // Grants held for stamped slots, and the slots this input_port may send in
+  // Grants held for stamped slots, and the slots this input may send in
   int          grants[int];
   bit          free_slot[int];
   int unsigned next_tag;
@@ -117,9 +117,10 @@ class eo_be_line_card extends eo_line_card;
   // Transmit headers seen by this card
   // ==========================================================================
 
-  // A count step of 2^15 or more is taken as a step back
+  // Grant counts are kept unwrapped, so the request limit compares like with
+  // like after the 16-bit count wraps. A step of 2^15 or more is a step back.
   function int count_step(int count, int output_port);
-    return (count - grants_seen[output_port] + COUNT_MODULUS) % COUNT_MODULUS;
+    return (count - grants_seen[output_port] % COUNT_MODULUS + COUNT_MODULUS) % COUNT_MODULUS;
   endfunction
 
   function void grant(int cycle, int output_port, int count, int lead);
@@ -129,28 +130,30 @@ class eo_be_line_card extends eo_line_card;
     step = count_step(count, output_port);
     if (!synchronised[output_port]) begin
       requested[output_port] += step - 1;
+      grants_seen[output_port] += step;
       synchronised[output_port] = 1;
+      step = 0;
     end else if (step == 0 && cycle <= rebaseline_until) begin
       // A grant in the window of a best-effort reset leaves the count as it is
     end else if (step == 0 || step > REQUEST_LIMIT) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: grant count %0d for output_port %0d after %0d",
+      eo_log::error(cycle, $sformatf("input %0d: grant count %0d for output %0d after %0d",
                                      port, count, output_port, grants_seen[output_port]));
     end else if (step > 1) begin
       requested[output_port] += step - 1;
       lost_found += step - 1;
     end
-    grants_seen[output_port] = count;
+    if (step <= REQUEST_LIMIT) grants_seen[output_port] += step;
 
     if (lead < LEAD_MIN || lead > LEAD_MAX) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: grant with lead %0d", port, lead));
+      eo_log::error(cycle, $sformatf("input %0d: grant with lead %0d", port, lead));
       return;
     end
     slot_index = cycle / CYCLES_PER_SLOT + lead;
     if (!free_slot.exists(slot_index)) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: grant to output_port %0d for slot %0d, in which the input_port is reserved or the slot is a control slot",
+      eo_log::error(cycle, $sformatf("input %0d: grant to output %0d for slot %0d, in which the input is reserved or the slot is a control slot",
                                      port, output_port, slot_index));
     end else if (grants.exists(slot_index)) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: second grant for slot %0d", port, slot_index));
+      eo_log::error(cycle, $sformatf("input %0d: second grant for slot %0d", port, slot_index));
     end else begin
       grants[slot_index] = output_port;
     end
@@ -163,14 +166,14 @@ class eo_be_line_card extends eo_line_card;
       requested[output_port] += step;
       synchronised[output_port] = 1;
     end else if (step > REQUEST_LIMIT) begin
-      eo_log::error(cycle, $sformatf("input_port %0d: refresh %0d for output_port %0d steps back from %0d",
+      eo_log::error(cycle, $sformatf("input %0d: refresh %0d for output %0d steps back from %0d",
                                      port, count, output_port, grants_seen[output_port]));
       return;
     end else if (step > 0) begin
       requested[output_port] += step;
       lost_found += step;
     end
-    grants_seen[output_port] = count;
+    grants_seen[output_port] += step;
   endfunction
 
   function void arm_tx_error(window_t window);
@@ -213,13 +216,21 @@ class eo_be_line_card extends eo_line_card;
 
     unpack_header(current.header, fields);
 
+    // A slot sent with a bad CRC would lose its cell, so its grant is skipped
+    // and requested again like a lost one
+    if (current.best_effort && current.bad_crc && grants.exists(current.slot_index)) begin
+      requested[grants[current.slot_index]]++;
+      lost_found++;
+      grants.delete(current.slot_index);
+    end
+
     // Granted slot carries a best-effort cell
     if (current.best_effort && grants.exists(current.slot_index)) begin
       be_departure_t departure;
       output_port = grants[current.slot_index];
       grants.delete(current.slot_index);
       if (queued[output_port] == 0) begin
-        eo_log::error(cycle, $sformatf("input_port %0d: grant for output_port %0d with no cell queued",
+        eo_log::error(cycle, $sformatf("input %0d: grant for output %0d with no cell queued",
                                        port, output_port));
       end else begin
         queued[output_port]--;

@@ -112,7 +112,7 @@ named in each row. Targets are the element's requirements.
 | Permutations, full 32 x 32 demand | at most 994 | at most 115 on the RTL engine (seeds 1 to 10), 109 to 118 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 30,478 from start to the last shadow write on the RTL engine (seeds 1 to 10), 29,052 to 30,857 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % (202,121 of 204,800) on the RTL engine and on the reference model, seeds 1 to 200, misses listed per row | `make engine-spacing` (RTL), `make spacing` (model, summary also in `make model-test`) |
-| Best-effort fill at 50 % reserved load | at least 95 % of free pairs | not measured | |
+| Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.84 % (48,308 cells in 48,384 free pairs over three frames, every input backlogged) | `make build/results/full/be_half_calendar.log` |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 125,962 cells (29,879 flops), 8 calendar and 48 deskew macros (commit 59119d5) | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +1,070.2 ps, APB address to read data (no wire load, commit 59119d5) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 888,333 cells (126,556 flops), 8 calendar (fakeram7_256x256), 199 deskew and counter (fakeregfile_32x46) and 8 demand (fakeregfile_128x64) RAM macros (commit 3d931f8) | `make synth` |
@@ -172,7 +172,6 @@ Each entry below is a missing feature, a missed target or a test that fails.
   pair RAM is now 32 column banks of 32 x 30 bits, which fall below the
   macro threshold of the RAM wrapper and map to flops, and `make synth` has
   not been rerun since.
-- Target 4 (best-effort fill at 50 % reserved load) is not yet measured.
 - UNUSED_GRANT and REQUEST_ERROR are checked only to stay zero while best
   effort is off, and counter wrap is not reached in any case.
 - 400 MHz is shown before placement only. The full-size figure is of
