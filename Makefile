@@ -224,8 +224,8 @@ coverage-report: $(COVERAGE_LOGS)
 # coverage and adds the coverage targets, and CI_FORMAL=1 adds the proofs.
 
 CI_JOBS        ?= 8
-CI_COVERAGE    ?= 0
-CI_FORMAL      ?= 0
+CI_COVERAGE    ?= 1
+CI_FORMAL      ?= 1
 KNOWN_FAILURES := full/credit_pool full/interrupts full/reset_first_access proof/interrupts
 
 CI_CHECKS := lint elab $(if $(filter 1,$(CI_FORMAL)),formal)
