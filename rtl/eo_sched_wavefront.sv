@@ -38,17 +38,18 @@ module eo_sched_wavefront #(
 
   // Each row is rotated in log2(PORTS) levels, so diagonal m of input i is
   // then bit i + m of its row.
-  logic [INDEX_W:0][PORTS-1:0][PORTS-1:0] rotation;
-  logic [PORTS-1:0][PORTS-1:0]            diagonal_request;
+  logic [PORTS-1:0][PORTS-1:0] rotation;
+  logic [PORTS-1:0][PORTS-1:0] diagonal_request;
 
-  assign rotation[0] = request;
-
-  for (genvar level = 0; level < INDEX_W; level++) begin : g_rotate
-    for (genvar input_index = 0; input_index < PORTS; input_index++) begin : g_row
-      assign rotation[level+1][input_index] = first_diagonal[level] ?
-          {rotation[level][input_index][(1<<level)-1:0],
-           rotation[level][input_index][PORTS-1:(1<<level)]} :
-          rotation[level][input_index];
+  always_comb begin
+    rotation = request;
+    for (int level = 0; level < INDEX_W; level++) begin
+      for (int input_index = 0; input_index < PORTS; input_index++) begin
+        if (first_diagonal[level]) begin
+          rotation[input_index] = (rotation[input_index] >> (1 << level)) |
+              (rotation[input_index] << (PORTS - (1 << level)));
+        end
+      end
     end
   end
 
@@ -56,7 +57,7 @@ module eo_sched_wavefront #(
     for (int diagonal = 0; diagonal < PORTS; diagonal++) begin
       for (int input_index = 0; input_index < PORTS; input_index++) begin
         diagonal_request[diagonal][input_index] =
-            rotation[INDEX_W][input_index][(input_index+diagonal)%PORTS];
+            rotation[input_index][(input_index+diagonal)%PORTS];
       end
     end
   end
