@@ -826,9 +826,12 @@ Case                     Result   Figures
                                   corrupted slots and requested again
 ``be_rebaseline``        pass     2,260 cells
 ``be_lead``              pass     9,600 cells
-``be_port_reset``        fail     a_no_event_inactive of the receive port
-                                  checker at the PORT_RESET write, as in
-                                  ``port_reset``
+``be_port_reset``        pass     2,909 cells, 9 dropped by the port reset,
+                                  23 grants refunded, pool 9 back to 64. It
+                                  needs the receive-port checker change
+                                  "Allow receive events in the first cycle of
+                                  a port reset", without which it stops on
+                                  a_no_event_inactive, as ``port_reset`` does
 ``be_long_queue``        pass     33,400 cells, grant counts past 2^16
 ``basic`` (full, proof)  pass     GR refresh of every pair
 ``credit_pool``          pass

@@ -98,7 +98,9 @@ named in each row. Targets are the element's requirements.
 Each entry below is a missing feature, a missed target or a test that fails.
 
 - `be_port_reset` and `port_reset` stop on the receive-port assertion
-  `a_no_event_inactive` in the cycles after their PORT_RESET write.
+  `a_no_event_inactive` after their PORT_RESET write unless the receive-port
+  checker change "Allow receive events in the first cycle of a port reset" is
+  merged. With it both pass.
 - REQUEST_ERROR and UNUSED_GRANT counts are not compared in the best-effort
   cases, so the refusal of a request report past the limit is not observed.
 - Target 3 is missed: 92.348 % of connections have no gap above
