@@ -8,8 +8,9 @@ Euphonia-OTN Design Review Record
 The architecture was reviewed against the requirements before design work,
 and a second set of cases (SR) was worked through it later. The proofs at
 proof size found two more faults in the design (FP). The design of the credit
-scheduler and its unit testbench found three faults in its plan (CS). Every
-finding below is a concrete case that broke the plan or the design. The fix is now part of the
+scheduler and its unit testbench found four faults in its plan (CS), and
+synthesis found one in the timer distribution (SY). Every finding below is a
+concrete case that broke the plan or the design. The fix is now part of the
 specification, and the last column names the test or run that covers it.
 Test names are cases of ``make test`` unless stated otherwise.
 
@@ -44,7 +45,7 @@ DR-9  Lowest-index walk-back scatters input 0's            Medium   Power-of-two
                                                                     The search takes the path that gains most      ``make spacing``
                                                                     wanted pairs, then the lower row and column    (model, 98.692 %)
 DR-10 Eight-port element over 40,000 cells                 Medium   Layout runs whole only under 40,000 cells,     ``make synth SYNTH_PORTS=8``
-                                                                    otherwise unit by unit                         (122,799 cells, so unit by
+                                                                    otherwise unit by unit                         (125,962 cells, so unit by
                                                                                                                    unit)
 DR-11 Counter read meets its flush and steps back or       Low      Read forwarded the flushed value               Counter checker assertions
       counts twice                                                                                                 in every case,
@@ -75,4 +76,12 @@ CS-2  Grant of slot t added after a best-effort reset      High     A BE_RESET u
       cells outstanding                                             unincremented
 CS-3  Header lead check and pool clamp meet the grants     Medium   Grants of slot t applied in c(t + 1), after    ``make sched-test``
       of a slot in no fixed order                                   every other update of that window
+CS-4  Refresh names output d mod PORTS, and under full    High     Each input keeps a refresh pointer that moves  ``make sched-test`` (pointer
+      load only the departures of control slots carry no            on in every slot without a grant for it, so    checked against the model in
+      grant, so d is fixed and a pair baselined while its           every pair is refreshed within PORTS x         every run), ``be_lead``
+      input is busy never sees a refresh and strands its            CONTROL slots
+      cells
+SY-1  Deskew read address decoded once from the shared     High     Every group of four ports keeps its own timer  ``make synth`` (+868.9 ps at
+      frame timer drives 192 macros, -5,599 ps at full              copy, and RAM pins and wide-bank strobes are   full size before placement)
+      size before placement                                         registered one cycle ahead
 ===== ==================================================== ======== ============================================== ===============================
