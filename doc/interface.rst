@@ -398,8 +398,8 @@ ENGINE_CYCLES (cycles from the start to the last write) and PERM_COUNT are
 latched and ENGINE_DONE is raised. A demand whose row or column sums over
 1,008 stops the engine with DEMAND_ERROR and the offending line in
 ERROR_INDEX, and leaves both banks as they were. An abort stops the engine and
-the spreader, leaves the shadow not valid, and BUSY falls once the spreader
-has stopped. An abort in the cycle of the last shadow write wins, so the run
+the spreader, empties the permutation FIFO, leaves the shadow not valid, and
+BUSY falls once the spreader has stopped. An abort in the cycle of the last shadow write wins, so the run
 does not complete. An internal error stops the engine and the spreader in the
 same way, and the shadow is then partly written and not valid.
 

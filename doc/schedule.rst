@@ -212,9 +212,12 @@ each of its other N + 1 - k entries, so the k rows place at least
 k (L - (N + 1 - k)(2^b - 1)) into columns that hold (k - 1) L in all. L is
 therefore at most L(b) = min(C, H (2^b - 1)) when level b ends, where H is
 the largest k (N + 1 - k), 272 at production size and 6 at proof size. With
-L(0) = 0 and L(T + 1) = C, level b produces at most (L(b + 1) - L(b)) / 2^b
-permutations, which bounds the stream at 592 permutations at production size
-(10 at proof size).
+x(b) the total left when level b ends, x(b) is at most L(b), x(0) = 0 and
+x(T + 1) = C. Level b produces (x(b + 1) - x(b)) / 2^b permutations, so the
+stream holds C / 2^T plus the sum of x(b) / 2^b over b from 1 to T. Taking
+every x(b) at L(b) bounds the stream at 592 permutations at production size
+(10 at proof size). Note that a single level can produce more than
+(L(b + 1) - L(b)) / 2^b permutations, and only the sum is bounded.
 
 The following properties hold for every permutation stream and are checked by
 the reference model and the formal proofs.
@@ -238,7 +241,10 @@ one cycle. The pair of every column is copied into a column register when the
 walk-back gives the column a row, and all permutation arithmetic works on
 these registers. A register is written back to its bank only when its column
 takes another row, and a level start takes D' from the register in place of
-the stale RAM entry.
+the stale RAM entry. A column that takes back the row its register already
+holds keeps the register and neither reads nor writes its bank, because the
+bank entry is stale. START clears every register, so a run never uses a pair
+left by the run before it.
 
 The cycle cost of every step in the RTL is given in the following table, where
 L is the latency of an N-input compare tree (ceil(log2(N) / 2), so 3 at
@@ -295,7 +301,11 @@ N + N^2 (T + 1) searches that succeed and T that fail. A search costs at most
 and a failed search costs less. The decomposition therefore takes at most
 10,281 x 164 cycles plus 592 permutations, 10 level starts, the check and
 stuffing passes (2 N^2 + 8) and the C shadow rows, which is 1,691,254 cycles
-at production size and 1,098 at proof size. The spreader drains the
+at production size and 1,098 at proof size when every shadow row is written
+in one cycle. A shadow row write can also wait for its bank while the
+crossbar, the credit scheduler or a register access holds it, at most seven
+cycles, so the bound with every wait taken is 1,698,310 cycles at production
+size and 1,196 at proof size. The spreader drains the
 permutation FIFO while the engine searches, and the engine waits on the FIFO
 only while the spreader writes rows, so the shadow rows add at most C to the
 bound. The reference model counts the steps of every run and reports an
