@@ -9,7 +9,8 @@ The architecture was reviewed against the requirements before design work,
 and a second set of cases (SR) was worked through it later. The proofs at
 proof size found two more faults in the design (FP). The design of the credit
 scheduler and its unit testbench found four faults in its plan (CS), and
-synthesis found one in the timer distribution (SY). Every finding below is a
+synthesis found one in the timer distribution (SY). A review of the
+redesigned decomposition found five faults in its text (RE). Every finding below is a
 concrete case that broke the plan or the design. The fix is now part of the
 specification, and the last column names the test or run that covers it.
 Test names are cases of ``make test`` unless stated otherwise.
@@ -81,6 +82,18 @@ CS-4  Refresh names output d mod PORTS, and under full    High     Each input ke
       grant, so d is fixed and a pair baselined while its           every pair is refreshed within PORTS x         every run), ``be_lead``
       input is busy never sees a refresh and strands its            CONTROL slots
       cells
+RE-1  A column that takes back the row its register       High     The register is kept and the bank is neither   ``make engine-test``
+      holds reloads the stale bank entry, so the weights            read nor written (specification text; the RTL  (``zero``, ``single_perm``,
+      pass C and the spreader writes control slots                  already did so)                                ``full_port``)
+RE-2  Column registers left by one run feed the level      Medium   START clears every register                    ``make engine-test``
+      start of the next, and a legal demand ends in an                                                             (``seed3_abort``,
+      internal error                                                                                               ``single_perm`` aborts)
+RE-3  Per-level permutation count stated as               Low      Only the sum over the levels is bounded (592)  ``make formal`` (``engine``),
+      (L(b + 1) - L(b)) / 2^b, which seed 7 exceeds                                                                checker bound
+RE-4  Cycle bound charged one cycle per shadow row,        Low      Bound taken with every bank wait, 1,698,310    ``make engine-test``
+      while a row can wait for its bank                             cycles (1,196 at proof size)                   (ENGINE_CYCLES)
+RE-5  Abort did not say that the permutation FIFO is       Low      An abort empties the FIFO, and BUSY falls      ``make engine-test``
+      emptied, so a stale permutation could be spread               once the spreader has stopped                  (``seed3_abort``)
 SY-1  Deskew read address decoded once from the shared     High     Every group of four ports keeps its own timer  ``make synth`` (+868.9 ps at
       frame timer drives 192 macros, -5,599 ps at full              copy, and RAM pins and wide-bank strobes are   full size before placement)
       size before placement                                         registered one cycle ahead
