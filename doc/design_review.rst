@@ -77,18 +77,18 @@ CS-2  Grant of slot t added after a best-effort reset      High     A BE_RESET u
       cells outstanding                                             unincremented
 CS-3  Header lead check and pool clamp meet the grants     Medium   Grants of slot t applied in c(t + 1), after    ``make sched-test``
       of a slot in no fixed order                                   every other update of that window
-CS-4  Refresh names output d mod PORTS, and under full    High     Each input keeps a refresh pointer that moves  ``make sched-test`` (pointer
+CS-4  Refresh names output d mod PORTS, and under full     High     Each input keeps a refresh pointer that moves  ``make sched-test`` (pointer
       load only the departures of control slots carry no            on in every slot without a grant for it, so    checked against the model in
       grant, so d is fixed and a pair baselined while its           every pair is refreshed within PORTS x         every run), ``be_lead``
       input is busy never sees a refresh and strands its            CONTROL slots
       cells
-RE-1  A column that takes back the row its register       High     The register is kept and the bank is neither   ``make engine-test``
+RE-1  A column that takes back the row its register        High     The register is kept and the bank is neither   ``make engine-test``
       holds reloads the stale bank entry, so the weights            read nor written (specification text; the RTL  (``zero``, ``single_perm``,
       pass C and the spreader writes control slots                  already did so)                                ``full_port``)
 RE-2  Column registers left by one run feed the level      Medium   START clears every register                    ``make engine-test``
       start of the next, and a legal demand ends in an                                                             (``seed3_abort``,
       internal error                                                                                               ``single_perm`` aborts)
-RE-3  Per-level permutation count stated as               Low      Only the sum over the levels is bounded (592)  ``make formal`` (``engine``),
+RE-3  Per-level permutation count stated as                Low      Only the sum over the levels is bounded (592)  ``make formal`` (``engine``),
       (L(b + 1) - L(b)) / 2^b, which seed 7 exceeds                                                                checker bound
 RE-4  Cycle bound charged one cycle per shadow row,        Low      Bound taken with every bank wait, 1,698,310    ``make engine-test``
       while a row can wait for its bank                             cycles (1,196 at proof size)                   (ENGINE_CYCLES)
