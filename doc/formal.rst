@@ -441,7 +441,7 @@ bitwuzla for M03 and M04, each deciding in about a minute of solving.
 ID    Register                     Method    Condition under which it may differ       Result
 ===== ============================ ========= ========================================= =========
 M03   rx port ``tag_position_q``   Induction Entry whose ``tag_valid_q`` bit is clear  PASS
-M04   rx port ``cell_present``     Induction Port timer copy in cycle 0 and          PASS
+M04   rx port ``cell_present``     Induction Port timer copy in cycle 0 and            PASS
                                              ``cell_first`` clear, so the tag check
                                              overwrites it unread
 M08   calendar ``host_passed_q``   Induction Register access state idle                PASS
