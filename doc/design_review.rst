@@ -10,7 +10,9 @@ and a second set of cases (SR) was worked through it later. The proofs at
 proof size found two more faults in the design (FP). The design of the credit
 scheduler and its unit testbench found four faults in its plan (CS), and
 synthesis found one in the timer distribution (SY). A review of the
-redesigned decomposition found five faults in its text (RE). Every finding below is a
+redesigned decomposition found five faults in its text (RE), and a review of
+the credit scheduler's specification found five more (RC), which are not yet
+fixed. Every finding below is a
 concrete case that broke the plan or the design. The fix is now part of the
 specification, and the last column names the test or run that covers it.
 Test names are cases of ``make test`` unless stated otherwise.
@@ -97,4 +99,18 @@ RE-5  Abort did not say that the permutation FIFO is       Low      An abort emp
 SY-1  Deskew read address decoded once from the shared     High     Every group of four ports keeps its own timer  ``make synth`` (+868.9 ps at
       frame timer drives 192 macros, -5,599 ps at full              copy, and RAM pins and wide-bank strobes are   full size before placement)
       size before placement                                         registered one cycle ahead
+RC-1  A BE_RESET of an output with grants in flight sets   Medium   None yet, listed in the known issues (load the Not covered
+      its pool to CREDIT_INIT, so those cells and new               pool less the grants in flight, or refuse the
+      grants exceed the egress credit and CREDIT_ERROR              reset while the port has grants in the ring)
+      follows
+RC-2  CREDIT_INIT above 32,767 lets a legal credit return  Medium   None yet, listed in the known issues (refuse   Not covered
+      after a receive outage look like a backward step,             CREDIT_INIT above 32,767)
+      and the output is never granted again
+RC-3  RING_EMPTY rises 9 to 13 cycles before the refund of Low      None yet, listed in the known issues           Not covered
+      the last grant, so a CREDIT_INIT write accepted in
+      between ends in a false CREDIT_ERROR
+RC-4  At the proof size a FRAME_LOAD moves the ring index  Low      None yet, listed in the known issues (refuse   Not covered
+      of grants already in the ring                                 FRAME_LOAD while the ring holds a grant)
+RC-5  Best effort before the first switchover is not       Low      None yet, listed in the known issues           Not covered
+      specified (no active bank names the free ports)
 ===== ==================================================== ======== ============================================== ===============================
