@@ -44,19 +44,47 @@ module eo_decomposition_checker #(
   // ==========================================================================
   // Bounds
   // ==========================================================================
-  // The cycle bound counts the steps of the algorithm at the cycles the
-  // engine spends on each: two passes over the demand, at most N^2
-  // augmentations of at most N search levels and N - 1 parent choices, at
-  // most N^2 - N + 1 permutations and C shadow rows.
+  // A level b ends with at most H (2^b - 1) left in every line, H being the
+  // largest k (N + 1 - k), which bounds the permutations of every level. The
+  // cycle bound takes every search at its longest, 1 + N (L + 1) + L + N.
 
   localparam int CAPACITY = SLOTS - SLOTS / CONTROL;
-  localparam int PERM_BOUND = PORTS * PORTS - PORTS + 1;
+  localparam int TOP_LEVEL = $clog2(CAPACITY + 1) - 1;
   localparam int TREE_LATENCY = (ROW_W + 1) / 2;
+
+  function automatic int hall_width();
+    int widest;
+    widest = 0;
+    for (int k = 1; k <= PORTS; k++) begin
+      if (k * (PORTS + 1 - k) > widest) widest = k * (PORTS + 1 - k);
+    end
+    return widest;
+  endfunction
+
+  function automatic int level_left(int level);
+    int left;
+    if (level > TOP_LEVEL) return CAPACITY;
+    left = hall_width() * ((1 << level) - 1);
+    return left < CAPACITY ? left : CAPACITY;
+  endfunction
+
+  function automatic int perm_bound();
+    int total;
+    total = 0;
+    for (int level = 0; level <= TOP_LEVEL; level++) begin
+      total += (level_left(level + 1) - level_left(level)) >> level;
+    end
+    return total;
+  endfunction
+
+  localparam int PERM_BOUND = perm_bound();
+  localparam int SEARCH_BOUND = PORTS + PORTS * PORTS * (TOP_LEVEL + 1) + TOP_LEVEL;
+  localparam int SEARCH_CYCLES = 1 + PORTS * (TREE_LATENCY + 1) + TREE_LATENCY + PORTS;
   localparam int PASS_CYCLES = 2 * PORTS * PORTS + 8;
-  localparam int AUGMENT_CYCLES = 2 + PORTS + (PORTS - 1) * (TREE_LATENCY + 3);
-  localparam int PERM_CYCLES = TREE_LATENCY + 7;
-  localparam int CYCLE_BOUND  = PASS_CYCLES + PORTS * PORTS * AUGMENT_CYCLES +
-      PERM_BOUND * PERM_CYCLES + CAPACITY + 4;
+  localparam int LEVEL_CYCLES = PORTS + 1;
+  localparam int PERM_CYCLES = 3;
+  localparam int CYCLE_BOUND = SEARCH_BOUND * SEARCH_CYCLES + PERM_BOUND * PERM_CYCLES +
+      (TOP_LEVEL + 1) * LEVEL_CYCLES + PASS_CYCLES + CAPACITY;
   localparam int SUM_W = DEMAND_W + ROW_W + 1;
   localparam int ELAPSED_W = $clog2(CYCLE_BOUND + 2) + 1;
   localparam int TOTAL_W = $clog2(PERM_BOUND + 2) + 1;

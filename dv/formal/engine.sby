@@ -10,16 +10,16 @@ over
 [options]
 mode bmc
 table: depth 290
-small: depth 130
+small: depth 252
 over: depth 80
 
 [engines]
 abc bmc3
 
 [script]
-table: read_slang --no-synthesis-define -DFORMAL -G SOURCE=2 -G PORTS=4 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
-small: read_slang --no-synthesis-define -DFORMAL -G SOURCE=0 -G PORTS=2 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
-over: read_slang --no-synthesis-define -DFORMAL -G SOURCE=1 -G PORTS=4 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+table: read_slang --no-synthesis-define -DFORMAL -G SOURCE=2 -G PORTS=4 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_engine_search.sv eo_engine_pairs.sv eo_engine_bitsets.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+small: read_slang --no-synthesis-define -DFORMAL -G SOURCE=0 -G PORTS=2 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_engine_search.sv eo_engine_pairs.sv eo_engine_bitsets.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+over: read_slang --no-synthesis-define -DFORMAL -G SOURCE=1 -G PORTS=4 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_engine_search.sv eo_engine_pairs.sv eo_engine_bitsets.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
 prep -top eo_engine_formal
 
 [files]
@@ -31,6 +31,9 @@ rtl/eo_perm_if.sv
 rtl/eo_ram_1r1w.sv
 rtl/eo_engine_check.sv
 rtl/eo_engine_min_tree.sv
+rtl/eo_engine_search.sv
+rtl/eo_engine_pairs.sv
+rtl/eo_engine_bitsets.sv
 rtl/eo_schedule_engine.sv
 rtl/eo_perm_fifo.sv
 rtl/eo_slot_spreader.sv
