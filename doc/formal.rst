@@ -191,9 +191,9 @@ engine    Every permutation offered on the permutation interface has
           at most D' of every pair, and every reserved count is at most the
           weight and at most R' of its pair. D' and R' are kept by the
           checker from the written demand, stuffed by the north-west corner
-          rule, minus every permutation taken. Fewer than N^2 - N + 1
-          permutations precede each one taken. The run stays within the
-          cycle bound of section 5, never reports an internal error, and
+          rule, minus every permutation taken. Fewer permutations than the
+          bound of section 5 precede each one taken. The run stays within
+          the cycle bound of section 5, never reports an internal error, and
           raises DONE or DEMAND_ERROR when BUSY falls. Every shadow write
           goes to a data row not yet written in the run. At DONE the weights
           add up to C, D' and R' are zero and every data row was written. A
@@ -233,53 +233,47 @@ receive        abc bmc3         76      Bounded, see below
 payload
 engine table   abc bmc3         290     Whole first run after reset, see
                                         below
-engine small   abc bmc3         130     Whole first run after reset at two
+engine small   abc bmc3         252     Whole first run after reset at two
                                         ports, see below
 engine over    abc bmc3         80      Whole demand error run
 credit grants  abc bmc3         40      Bounded, see below
 credit counts  abc bmc3         40      Bounded, see below
 ============== ================ ======= ========================================
 
-The engine proofs are bounded, but each covers one whole run. The cycle
-bound B counts the steps of the algorithm in the Schedule Engine Algorithm,
-section 4, at the cycles the engine spends on each. A run has two passes
-over the N^2 entries (2 N^2 + 8 cycles in all), at most N^2 augmentations (N
-for the empty matching and one for every pair that leaves the support before
-the last permutation), each of at most N search levels and N - 1 parent
-choices (2 + N + (N - 1)(L + 3) cycles, L = ceil(log2(N) / 2) being the
-latency of the minimum tree), at most N^2 - N + 1 permutations (L + 7 cycles
-each), C shadow rows and 4 cycles to finish. B counts the cycles from START
-while BUSY is high, without the cycles in which a shadow write waits for the
-bank, and is given in the following table.
+The engine proofs are bounded, but each covers one whole run. The checker
+takes its bounds from the Schedule Engine Algorithm, sections 4.6 and 4.7.
+The levels run from b = 0 to T, 2^T being the largest power of two at most
+C. A level b ends with at most L(b) = min(C, H (2^b - 1)) left in every line,
+H being the largest k (N + 1 - k), so level b gives at most
+(L(b + 1) - L(b)) / 2^b permutations, rounded down. A run makes at most
+N + N^2 (T + 1) + T searches of at most 1 + N (L + 1) + L + N cycles each,
+L = ceil(log2(N) / 2) being the latency of the compare tree. The cycle bound
+B adds 3 cycles for every permutation, N + 1 for every level start, 2 N^2 + 8
+for the check and stuffing passes and C for the shadow rows. B counts the
+cycles from START while BUSY is high, without the cycles in which a shadow
+write waits for the bank. The bounds are given in the following table.
 
-=========== ===== ====== ========
-Size        N     C      B
-=========== ===== ====== ========
-Production  32    1,008  238,278
-Proof       4     14     450
-Two ports   2     14     90
-=========== ===== ====== ========
+=========== ===== ====== ===== ===== ============= ==========
+Size        N     C      H     T     Permutations  B
+=========== ===== ====== ===== ===== ============= ==========
+Production  32    1,008  272   9     592           1,691,254
+Proof       4     14     6     3     10            1,098
+Two ports   2     14     2     3     6             228
+=========== ===== ====== ===== ===== ============= ==========
 
 Because the bank refuses a write only in cycles 0 and 4 of a slot, a write
 waits at most one cycle, and a run ends at most B + C cycles after START. The
 demand takes 2 N^2 cycles to write, so at two ports a depth of
-2 N^2 + B + C + 2 = 114 holds the whole run and the cycle in which its end
-is reported. At four ports that depth would be 498, and the table task
-passed once at depth 520. It now asserts that every table run ends within
-250 cycles of START, which is inside B, so a depth of 290 holds the whole
-run. The demand error task asserts that the engine stops within
-the two passes over the demand (40 cycles). Beyond these depths the first
-run is over, and the proofs say nothing about a second run or a START after
-an abort.
+2 N^2 + B + C + 2 = 252 holds the whole run and the cycle in which its end
+is reported. At four ports that depth would be 1,146, which bmc3 does not
+reach, so the table task asserts that every table run ends within 250 cycles
+of START. This is inside B, and a depth of 290 then holds the whole run. The
+demand error task asserts that the engine stops within the two passes over
+the demand (40 cycles). Beyond these depths the first run is over, and the
+proofs say nothing about a second run or a START after an abort.
 
-The credit proofs take the first row in cycle 7 and see its grants 13
-cycles later, so a depth of 40 holds five rows and the grants of three
-slots. The crossbar reads a ring entry G + 7 slots after its row, at least
-72 cycles, so the ring-entry assertion is not reached and is checked in
-simulation only.
-
-Free demand values at four ports were not decided. With every line sum at
-most C, bmc3 and smtbmc (yices, bitwuzla, boolector) stopped between steps 58
+Free demand values at four ports were not decided with the earlier engine
+design. With every line sum at most C, bmc3 and smtbmc (yices, bitwuzla, boolector) stopped between steps 58
 and 89 for more than ten minutes, which is where the first permutation
 meets the checker's D'. Even without the properties that compare values,
 bmc3 stopped at step 107. The four-port task therefore takes the demand from

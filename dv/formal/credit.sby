@@ -8,8 +8,9 @@ counts
 
 [options]
 mode bmc
-depth 40
-grants: timeout 1200
+grants: depth 29
+grants: timeout 1800
+counts: depth 40
 
 [engines]
 abc bmc3

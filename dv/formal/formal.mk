@@ -4,8 +4,9 @@
 
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(BUILD)/formal
-FORMAL_PROOFS := calendar switch receive:cells receive:payload engine:table engine:small \
-                 engine:over credit:grants credit:counts
+FORMAL_PROOFS := engine:table engine:small credit:grants credit:counts receive:payload \
+                 receive:cells switch engine:over calendar
+FORMAL_JOBS   ?= 3
 
 EQUIV_SCRIPT  := $(FORMAL_DIR)/eo_mutant_equiv.py
 EQUIV_MUTANTS := M03 M04 M08 M11 M17
@@ -15,24 +16,31 @@ EQUIV_MUTANTS := M03 M04 M08 M11 M17
 # ============================================================================
 # Proof runs
 # ============================================================================
-# Every proof runs in the background in its own folder. A proof that fails,
-# errors or ends undecided returns non-zero, and then the target fails.
+# Every proof runs in the background in its own folder, at most FORMAL_JOBS
+# at once, longest first. A proof that fails, errors or ends undecided
+# returns non-zero, and then the target fails.
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@status=0; pids=""; \
+	@status=0; names=""; \
 	for proof in $(FORMAL_PROOFS); do \
 	    file=$${proof%%:*}; task=$${proof#*:}; \
 	    [ "$$task" = "$$proof" ] && task=""; \
 	    name=$$file$${task:+_$$task}; \
-	    TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$$name $(FORMAL_DIR)/$$file.sby $$task \
-	        > $(FORMAL_BUILD)/$$name.log 2>&1 & \
-	    pids="$$pids $$!:$$name"; \
+	    names="$$names $$name"; \
+	    rm -f $(FORMAL_BUILD)/$$name.rc; \
+	    while [ $$(jobs -rp | wc -l) -ge $(FORMAL_JOBS) ]; do sleep 1; done; \
+	    ( TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$$name $(FORMAL_DIR)/$$file.sby $$task \
+	          > $(FORMAL_BUILD)/$$name.log 2>&1; \
+	      echo $$? > $(FORMAL_BUILD)/$$name.rc ) & \
 	done; \
-	for entry in $$pids; do \
-	    pid=$${entry%%:*}; name=$${entry#*:}; \
-	    if wait $$pid; then echo "formal $$name: PASS"; \
-	    else echo "formal $$name: FAIL (see $(FORMAL_BUILD)/$$name.log)"; status=1; fi; \
+	wait; \
+	for name in $$names; do \
+	    if [ "$$(cat $(FORMAL_BUILD)/$$name.rc 2> /dev/null)" = 0 ]; then \
+	        echo "formal $$name: PASS"; \
+	    else \
+	        echo "formal $$name: FAIL (see $(FORMAL_BUILD)/$$name.log)"; status=1; \
+	    fi; \
 	done; \
 	exit $$status
 
