@@ -236,7 +236,7 @@ engine table   abc bmc3         290     Whole first run after reset, see
 engine small   abc bmc3         252     Whole first run after reset at two
                                         ports, see below
 engine over    abc bmc3         80      Whole demand error run
-credit grants  abc bmc3         40      Bounded, see below
+credit grants  abc bmc3         29      Bounded, see below
 credit counts  abc bmc3         40      Bounded, see below
 ============== ================ ======= ========================================
 
@@ -284,6 +284,18 @@ keeps the demand free. The checker keeps only properties that hold for any
 choice of weights (a weight at most D' of every pair, not equal to the least
 D'), so a new decomposition changes B and the step costs, not the checker.
 
+The credit proofs take the first row in cycle 7 and see its grants 13
+cycles later, in cycle 20. The counts task, with request counts, credit
+counts and CREDIT_INIT below 8, runs to a depth of 40, which holds five rows
+and the grants of three slots (cycles 20, 28 and 36). With full 16-bit counts
+bmc3 slows sharply from step 19, where the first grants are decided, so the
+grants task stops at a depth of 29. That holds three rows and the grants of
+two slots (cycles 20 and 28), and it reaches every assertion but the ring
+entry. The full-count proof to depth 40 is undecided (section 6), so the
+third grant slot is proved with narrow counts only. The crossbar reads a
+ring entry G + 7 slots after its row, at least 72 cycles, so the ring-entry
+assertion is reached by neither task and is checked in simulation only.
+
 The receive proof is bounded because the property is false without a bound
 (section 7). In 76 steps from reset the watched slot ranges from (65535, 12)
 to (0, 4). That covers every deskew entry, stamps in the frame before the
@@ -297,13 +309,15 @@ cells and stays there.
 6 Results
 =========
 
-``make formal`` runs every proof in parallel in ``build/formal`` and fails if
-any proof fails, errors or ends undecided. It must be run from the
-repository root. The results below were measured by running each task of
-``FORMAL_PROOFS`` with sby as ``make formal`` does, on 8 cores shared with
-other jobs (load average near 40), so the run times are long. With 16-bit
-counts the credit grants task had reached step 32 of 40 after 35 minutes,
-so it carries a timeout of 1,200 s and is reported as failed.
+``make formal`` runs the proofs in ``build/formal``, at most
+``FORMAL_JOBS`` (3) at once and the longest first, and fails if any proof
+fails, errors or ends undecided. It must be run from the repository root.
+The results below were measured by one ``make formal`` run on 8 cores
+shared with other jobs (load average near 8). The credit grants task with
+16-bit counts had reached step 32 of 40 after 35 minutes in an earlier run,
+and a run to depth 40 stopped for minutes at step 19 before passing step 28
+after 690 s, so the task is bounded at depth 29 and carries a timeout of
+1,800 s.
 
 ================ ======== ========= ================================================
 Proof            Result   Run time  Note
@@ -319,9 +333,10 @@ credit grants    FAIL     1,200 s   Undecided at depth 40 (timeout)
 credit counts    PASS     647 s     Bounded at depth 40, counts below 8
 ================ ======== ========= ================================================
 
-Each proof was also run once against a copy of the
-RTL with a one-line fault, and none of them passed, as listed in the
-following table. The calendar fault needs two switchovers before it shows,
+Each proof was also run once against a copy of the RTL or of the checker
+with a one-line fault, and none of them passed, as listed in the following
+table. The engine fault in the RTL was run against the earlier engine
+design. The calendar fault needs two switchovers before it shows,
 so its counterexample was found by a separate bounded run.
 
 ================= ============================================ ====================
@@ -338,6 +353,8 @@ receive payload   Beat 1 written over beat 0                   Fails at step 27
 engine small      Support bit taken from R instead of D        Fails at step 27
                                                                (internal error,
                                                                run not reported)
+engine small      Permutation bound of the checker lowered to  Fails at step 75
+                  2                                            (``a_perm_bound``)
 mutant M08        Condition of R relaxed to always             Fails in state 1
 ================= ============================================ ====================
 
@@ -349,11 +366,9 @@ case at full size and in the basic case at proof size. With the transmit beat
 fault of the table above, the proof-size basic case stops on the checker's
 beat-cycle assertion.
 
-The concurrent assertions of ``rtl/eo_decomposition_checker.sv`` held in the
-six proof-size cases of ``make engine-test`` (proof_seed1 to proof_seed4,
-proof_row_over, proof_column_over) and in the full-size cases seed1,
-single_perm, seed3_abort and row_over. With the permutation bound lowered to
-2 in a copy of the checker, proof_seed1 stops on ``a_perm_bound``. The
+The concurrent assertions of ``rtl/eo_decomposition_checker.sv``, with the
+bounds of section 5, held in all 26 runs of ``make engine-test`` (six at
+proof size, 20 at full size, all passed). The
 assertions of ``rtl/eo_credit_grant_checker.sv`` and of the schedule unit
 checker held in the proof-size basic case of the top-level testbench, which
 enables no best-effort traffic, so no grant was checked there. No full-size

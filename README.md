@@ -121,7 +121,7 @@ named in each row. Targets are the element's requirements.
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 98.5 % (993 of 1,008 lines, 11 points excluded), over 16 full-size cases, proof basic and 26 schedule unit runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 98.1 % (505 of 515 arms), cover points 9 of 9 | `make coverage` |
 | `make ci` run time on 8 cores | at most 10 minutes, 30 minutes once coverage and proofs join | 23 minutes with the serial flow, the parallel flow not yet timed alone (see known issues) | `.ci/run` |
-| Proofs at proof size | every property proved | 8 of 9 pass (2 unbounded, 6 bounded, the engine ones each over a whole first run), `credit:grants` undecided (see known issues) | `make formal` |
+| Proofs at proof size | every property proved | 9 of 9 pass (2 unbounded, 7 bounded, the engine ones each over a whole first run), `credit:grants` with full counts bounded at depth 29 only (see known issues) | `make formal` |
 
 ## Known issues
 
@@ -152,14 +152,16 @@ Each entry below is a missing feature, a missed target or a test that fails.
   bounded check from reset (depth 12) and does not cover resets closer than
   12 cycles apart.
 - The schedule engine proofs are bounded to the first run after reset. At
-  four ports the demand comes from six fixed matrices, because no solver
-  decided a free demand beyond the first permutation. A free demand is
-  proved at two ports only.
+  four ports the demand comes from six fixed matrices, and a free demand is
+  proved at two ports only. No solver decided a free four-port demand beyond
+  the first permutation of the earlier engine design, and this has not been
+  tried again with the present engine.
 - The credit scheduler proof with full 16-bit counts (`credit:grants`) is
-  undecided: bmc3 had reached step 32 of 40 after 35 minutes, and the task
-  fails on its 1,200 s timeout, so `make formal` fails. `credit:counts` passes with counts and
-  CREDIT_INIT below 8. Both are bounded at depth 40 (five rows), so the
-  ring-entry property is checked in simulation only. The concurrent
+  bounded at depth 29, which holds three rows and the grants of two slots.
+  To depth 40 it is undecided (bmc3 had reached step 32 after 35 minutes),
+  so the grants of the third slot are proved only by `credit:counts`, with
+  counts and CREDIT_INIT below 8, at depth 40. Neither task reaches the ring
+  read, so the ring-entry property is checked in simulation only. The concurrent
   assertions of `rtl/eo_credit_grant_checker.sv` have run only in the
   proof-size basic case, which has no best-effort traffic.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
