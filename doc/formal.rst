@@ -322,15 +322,15 @@ after 690 s, so the task is bounded at depth 29 and carries a timeout of
 ================ ======== ========= ================================================
 Proof            Result   Run time  Note
 ================ ======== ========= ================================================
-calendar         PASS     14 s      Unbounded, k-induction
-switch           PASS     105 s     Unbounded, k-induction at depth 24
-receive cells    PASS     204 s     Bounded at depth 76
-receive payload  PASS     509 s     Bounded at depth 76
-engine table     PASS     1,226 s   Whole first run, six fixed demands
-engine small     PASS     329 s     Whole first run, free demand, two ports
-engine over      PASS     209 s     Whole demand error run
-credit grants    FAIL     1,200 s   Undecided at depth 40 (timeout)
-credit counts    PASS     647 s     Bounded at depth 40, counts below 8
+calendar         PASS     4 s       Unbounded, k-induction
+switch           PASS     49 s      Unbounded, k-induction at depth 24
+receive cells    PASS     93 s      Bounded at depth 76
+receive payload  PASS     247 s     Bounded at depth 76
+engine table     PASS     1,383 s   Whole first run, six fixed demands
+engine small     PASS     442 s     Whole first run, free demand, two ports
+engine over      PASS     52 s      Whole demand error run
+credit grants    PASS     771 s     Bounded at depth 29, 16-bit counts
+credit counts    PASS     284 s     Bounded at depth 40, counts below 8
 ================ ======== ========= ================================================
 
 Each proof was also run once against a copy of the RTL or of the checker
@@ -402,8 +402,9 @@ The proofs do not cover a reset during traffic, port reset and port disable,
 CRC errors, gaps inside a cell, the grant fields in transmit headers, the
 credit count, or the header CRC on transmit. These are covered by the
 simulation tests only. The credit proof does not check the request and grant
-counters, the grant-count refresh, RING_EMPTY or the alarms, and it reaches
-five rows from reset. The engine proofs cover the first run after reset only.
+counters, the grant-count refresh, RING_EMPTY or the alarms. It reaches
+three rows from reset with 16-bit counts and five with narrow counts. The
+engine proofs cover the first run after reset only.
 
 8 Mutant Equivalence
 ====================
