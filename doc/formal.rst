@@ -313,7 +313,7 @@ cells and stays there.
 ``FORMAL_JOBS`` (3) at once and the longest first, and fails if any proof
 fails, errors or ends undecided. It must be run from the repository root.
 The results below were measured by one ``make formal`` run on 8 cores
-shared with other jobs (load average near 8). The credit grants task with
+shared with other jobs (load average 8 to 15), which took 23 minutes. The credit grants task with
 16-bit counts had reached step 32 of 40 after 35 minutes in an earlier run,
 and a run to depth 40 stopped for minutes at step 19 before passing step 28
 after 690 s, so the task is bounded at depth 29 and carries a timeout of
