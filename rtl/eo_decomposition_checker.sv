@@ -45,8 +45,10 @@ module eo_decomposition_checker #(
   // Bounds
   // ==========================================================================
   // A level b ends with at most H (2^b - 1) left in every line, H being the
-  // largest k (N + 1 - k), which bounds the permutations of every level. The
-  // cycle bound takes every search at its longest, 1 + N (L + 1) + L + N.
+  // largest k (N + 1 - k). Only the sum over the levels is bounded, because
+  // one level can give more permutations than its share. The cycle bound
+  // takes every search at its longest and every shadow row at its longest
+  // wait for the bank.
 
   localparam int CAPACITY = SLOTS - SLOTS / CONTROL;
   localparam int TOP_LEVEL = $clog2(CAPACITY + 1) - 1;
@@ -69,12 +71,12 @@ module eo_decomposition_checker #(
   endfunction
 
   function automatic int perm_bound();
-    int total;
-    total = 0;
-    for (int level = 0; level <= TOP_LEVEL; level++) begin
-      total += (level_left(level + 1) - level_left(level)) >> level;
+    int scaled;
+    scaled = CAPACITY;
+    for (int level = 1; level <= TOP_LEVEL; level++) begin
+      scaled += level_left(level) << (TOP_LEVEL - level);
     end
-    return total;
+    return scaled >> TOP_LEVEL;
   endfunction
 
   localparam int PERM_BOUND = perm_bound();
@@ -83,8 +85,9 @@ module eo_decomposition_checker #(
   localparam int PASS_CYCLES = 2 * PORTS * PORTS + 8;
   localparam int LEVEL_CYCLES = PORTS + 1;
   localparam int PERM_CYCLES = 3;
+  localparam int ROW_CYCLES = 8;
   localparam int CYCLE_BOUND = SEARCH_BOUND * SEARCH_CYCLES + PERM_BOUND * PERM_CYCLES +
-      (TOP_LEVEL + 1) * LEVEL_CYCLES + PASS_CYCLES + CAPACITY;
+      (TOP_LEVEL + 1) * LEVEL_CYCLES + PASS_CYCLES + CAPACITY * ROW_CYCLES;
   localparam int SUM_W = DEMAND_W + ROW_W + 1;
   localparam int ELAPSED_W = $clog2(CYCLE_BOUND + 2) + 1;
   localparam int TOTAL_W = $clog2(PERM_BOUND + 2) + 1;
@@ -193,7 +196,6 @@ module eo_decomposition_checker #(
   logic   [    SLOTS-1:0]            written_q;
   logic                              perm_take;
   logic                              write_take;
-  logic                              write_wait;
   logic                              run_end;
   logic                              row_in_frame;
   logic                              busy_q;
@@ -202,7 +204,6 @@ module eo_decomposition_checker #(
   assign run_start  = start && !busy;
   assign perm_take  = perm_valid && perm_ready;
   assign write_take = write_valid && write_ready;
-  assign write_wait = write_valid && !write_ready;
   assign row_in_frame = (SLOT_W + 1)'(write_row) < (SLOT_W + 1)'(SLOTS);
   assign busy_fell    = busy_q && !busy;
   assign run_end    = done_event || demand_error_event || internal_error_event ||
@@ -238,7 +239,7 @@ module eo_decomposition_checker #(
         given_q      <= given_q + SUM_W'(perm_weight);
         perm_total_q <= perm_total_q + 1'b1;
       end
-      if (busy && !write_wait && cycles_q != '1) cycles_q <= cycles_q + 1'b1;
+      if (busy && cycles_q != '1) cycles_q <= cycles_q + 1'b1;
       if (write_take && row_in_frame) written_q[ROW_INDEX_W'(write_row)] <= 1'b1;
     end
   end
