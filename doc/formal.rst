@@ -244,33 +244,39 @@ The engine proofs are bounded, but each covers one whole run. The checker
 takes its bounds from the Schedule Engine Algorithm, sections 4.6 and 4.7.
 The levels run from b = 0 to T, 2^T being the largest power of two at most
 C. A level b ends with at most L(b) = min(C, H (2^b - 1)) left in every line,
-H being the largest k (N + 1 - k), so level b gives at most
-(L(b + 1) - L(b)) / 2^b permutations, rounded down. A run makes at most
-N + N^2 (T + 1) + T searches of at most 1 + N (L + 1) + L + N cycles each,
-L = ceil(log2(N) / 2) being the latency of the compare tree. The cycle bound
-B adds 3 cycles for every permutation, N + 1 for every level start, 2 N^2 + 8
-for the check and stuffing passes and C for the shadow rows. B counts the
-cycles from START while BUSY is high, without the cycles in which a shadow
-write waits for the bank. The bounds are given in the following table.
+H being the largest k (N + 1 - k). Only the sum over the levels is bounded,
+at C / 2^T plus the sum of L(b) / 2^b for b from 1 to T, rounded down, and
+no property bounds a single level. A run makes at most N + N^2 (T + 1) + T
+searches of at most 1 + N (L + 1) + L + N cycles each, L = ceil(log2(N) / 2)
+being the latency of the compare tree. The cycle bound B adds 3 cycles for
+every permutation, N + 1 for every level start, 2 N^2 + 8 for the check and
+stuffing passes and 8 for every shadow row, which may wait up to seven cycles
+for its bank. B counts every cycle from START while BUSY is high. B1, the
+same bound with every row written in one cycle, is used for the depths below.
+The bounds are given in the following table.
 
-=========== ===== ====== ===== ===== ============= ==========
-Size        N     C      H     T     Permutations  B
-=========== ===== ====== ===== ===== ============= ==========
-Production  32    1,008  272   9     592           1,691,254
-Proof       4     14     6     3     10            1,098
-Two ports   2     14     2     3     6             228
-=========== ===== ====== ===== ===== ============= ==========
+=========== ===== ====== ===== ===== ============= ========== ==========
+Size        N     C      H     T     Permutations  B1         B
+=========== ===== ====== ===== ===== ============= ========== ==========
+Production  32    1,008  272   9     592           1,691,254  1,698,310
+Proof       4     14     6     3     10            1,098      1,196
+Two ports   2     14     2     3     6             228        326
+=========== ===== ====== ===== ===== ============= ========== ==========
 
-Because the bank refuses a write only in cycles 0 and 4 of a slot, a write
-waits at most one cycle, and a run ends at most B + C cycles after START. The
-demand takes 2 N^2 cycles to write, so at two ports a depth of
-2 N^2 + B + C + 2 = 252 holds the whole run and the cycle in which its end
-is reported. At four ports that depth would be 1,146, which bmc3 does not
-reach, so the table task asserts that every table run ends within 250 cycles
-of START. This is inside B, and a depth of 290 then holds the whole run. The
-demand error task asserts that the engine stops within the two passes over
-the demand (40 cycles). Beyond these depths the first run is over, and the
-proofs say nothing about a second run or a START after an abort.
+In the proofs the bank refuses a write only in cycles 0 and 4 of a slot, so
+a row waits at most one cycle. The results of section 6 were first obtained
+with the checker holding B1 over the cycles without a waiting write, so a
+run ends at most B1 + C cycles after START. The demand takes 2 N^2 cycles
+to write, so at two ports a depth of 2 N^2 + B1 + C + 2 = 252 holds the
+whole run and the cycle in which its end is reported. At four ports that
+depth would be 1,146, which bmc3 does not reach, so the table task asserts
+that every table run ends within 250 cycles of START. This is inside B1, and
+a depth of 290 then holds the whole run. The demand error task asserts that
+the engine stops within the two passes over the demand (40 cycles). Beyond
+these depths the first run is over, and the proofs say nothing about a
+second run or a START after an abort. The checker now holds B over every
+cycle of the run, which the B1 result implies, and the small and demand
+error tasks were run again with it at the same depths.
 
 Free demand values at four ports were not decided with the earlier engine
 design. With every line sum at most C, bmc3 and smtbmc (yices, bitwuzla, boolector) stopped between steps 58
