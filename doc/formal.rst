@@ -376,9 +376,10 @@ The concurrent assertions of ``rtl/eo_decomposition_checker.sv``, with the
 bounds of section 5, held in all 26 runs of ``make engine-test`` (six at
 proof size, 20 at full size, all passed). The
 assertions of ``rtl/eo_credit_grant_checker.sv`` and of the schedule unit
-checker held in the proof-size basic case of the top-level testbench, which
-enables no best-effort traffic, so no grant was checked there. No full-size
-top-level case was run with them.
+checker held in the proof-size basic case of the top-level testbench and in
+the full-size case engine_full_port, which ran with the decomposition
+checker holding B1 over the cycles without a waiting write. Neither case
+enables best-effort traffic, so no grant was checked there.
 
 7 Faults Found and Limits
 =========================
