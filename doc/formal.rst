@@ -339,6 +339,11 @@ credit grants    PASS     771 s     Bounded at depth 29, 16-bit counts
 credit counts    PASS     284 s     Bounded at depth 40, counts below 8
 ================ ======== ========= ================================================
 
+The table above is from the checker holding B1 over the cycles without a
+waiting write (section 5). With the checker holding B over every cycle, the
+engine small task passed again in 367 s and the engine over task in 42 s,
+each run alone with sby. The engine table task was not run again with it.
+
 Each proof was also run once against a copy of the RTL or of the checker
 with a one-line fault, and none of them passed, as listed in the following
 table. The engine fault in the RTL was run against the earlier engine
