@@ -155,7 +155,9 @@ Each entry below is a missing feature, a missed target or a test that fails.
   four ports the demand comes from six fixed matrices, and a free demand is
   proved at two ports only. No solver decided a free four-port demand beyond
   the first permutation of the earlier engine design, and this has not been
-  tried again with the present engine.
+  tried again with the present engine. `engine:table` was last run with the
+  checker's cycle bound counting only the cycles without a waiting shadow
+  write (1,098), not with the 1,196 that includes the waits.
 - The credit scheduler proof with full 16-bit counts (`credit:grants`) is
   bounded at depth 29, which holds three rows and the grants of two slots.
   To depth 40 it is undecided (bmc3 had reached step 32 after 35 minutes),
