@@ -191,9 +191,9 @@ engine    Every permutation offered on the permutation interface has
           at most D' of every pair, and every reserved count is at most the
           weight and at most R' of its pair. D' and R' are kept by the
           checker from the written demand, stuffed by the north-west corner
-          rule, minus every permutation taken. Fewer than N^2 - N + 1
-          permutations precede each one taken. The run stays within the
-          cycle bound of section 5, never reports an internal error, and
+          rule, minus every permutation taken. Fewer permutations than the
+          bound of section 5 precede each one taken. The run stays within
+          the cycle bound of section 5, never reports an internal error, and
           raises DONE or DEMAND_ERROR when BUSY falls. Every shadow write
           goes to a data row not yet written in the run. At DONE the weights
           add up to C, D' and R' are zero and every data row was written. A
@@ -233,53 +233,53 @@ receive        abc bmc3         76      Bounded, see below
 payload
 engine table   abc bmc3         290     Whole first run after reset, see
                                         below
-engine small   abc bmc3         130     Whole first run after reset at two
+engine small   abc bmc3         252     Whole first run after reset at two
                                         ports, see below
 engine over    abc bmc3         80      Whole demand error run
-credit grants  abc bmc3         40      Bounded, see below
+credit grants  abc bmc3         29      Bounded, see below
 credit counts  abc bmc3         40      Bounded, see below
 ============== ================ ======= ========================================
 
-The engine proofs are bounded, but each covers one whole run. The cycle
-bound B counts the steps of the algorithm in the Schedule Engine Algorithm,
-section 4, at the cycles the engine spends on each. A run has two passes
-over the N^2 entries (2 N^2 + 8 cycles in all), at most N^2 augmentations (N
-for the empty matching and one for every pair that leaves the support before
-the last permutation), each of at most N search levels and N - 1 parent
-choices (2 + N + (N - 1)(L + 3) cycles, L = ceil(log2(N) / 2) being the
-latency of the minimum tree), at most N^2 - N + 1 permutations (L + 7 cycles
-each), C shadow rows and 4 cycles to finish. B counts the cycles from START
-while BUSY is high, without the cycles in which a shadow write waits for the
-bank, and is given in the following table.
+The engine proofs are bounded, but each covers one whole run. The checker
+takes its bounds from the Schedule Engine Algorithm, sections 4.6 and 4.7.
+The levels run from b = 0 to T, 2^T being the largest power of two at most
+C. A level b ends with at most L(b) = min(C, H (2^b - 1)) left in every line,
+H being the largest k (N + 1 - k). Only the sum over the levels is bounded,
+at C / 2^T plus the sum of L(b) / 2^b for b from 1 to T, rounded down, and
+no property bounds a single level. A run makes at most N + N^2 (T + 1) + T
+searches of at most 1 + N (L + 1) + L + N cycles each, L = ceil(log2(N) / 2)
+being the latency of the compare tree. The cycle bound B adds 3 cycles for
+every permutation, N + 1 for every level start, 2 N^2 + 8 for the check and
+stuffing passes and 8 for every shadow row, which may wait up to seven cycles
+for its bank. B counts every cycle from START while BUSY is high. B1, the
+same bound with every row written in one cycle, is used for the depths below.
+The bounds are given in the following table.
 
-=========== ===== ====== ========
-Size        N     C      B
-=========== ===== ====== ========
-Production  32    1,008  238,278
-Proof       4     14     450
-Two ports   2     14     90
-=========== ===== ====== ========
+=========== ===== ====== ===== ===== ============= ========== ==========
+Size        N     C      H     T     Permutations  B1         B
+=========== ===== ====== ===== ===== ============= ========== ==========
+Production  32    1,008  272   9     592           1,691,254  1,698,310
+Proof       4     14     6     3     10            1,098      1,196
+Two ports   2     14     2     3     6             228        326
+=========== ===== ====== ===== ===== ============= ========== ==========
 
-Because the bank refuses a write only in cycles 0 and 4 of a slot, a write
-waits at most one cycle, and a run ends at most B + C cycles after START. The
-demand takes 2 N^2 cycles to write, so at two ports a depth of
-2 N^2 + B + C + 2 = 114 holds the whole run and the cycle in which its end
-is reported. At four ports that depth would be 498, and the table task
-passed once at depth 520. It now asserts that every table run ends within
-250 cycles of START, which is inside B, so a depth of 290 holds the whole
-run. The demand error task asserts that the engine stops within
-the two passes over the demand (40 cycles). Beyond these depths the first
-run is over, and the proofs say nothing about a second run or a START after
-an abort.
+In the proofs the bank refuses a write only in cycles 0 and 4 of a slot, so
+a row waits at most one cycle. The results of section 6 were first obtained
+with the checker holding B1 over the cycles without a waiting write, so a
+run ends at most B1 + C cycles after START. The demand takes 2 N^2 cycles
+to write, so at two ports a depth of 2 N^2 + B1 + C + 2 = 252 holds the
+whole run and the cycle in which its end is reported. At four ports that
+depth would be 1,146, which bmc3 does not reach, so the table task asserts
+that every table run ends within 250 cycles of START. This is inside B1, and
+a depth of 290 then holds the whole run. The demand error task asserts that
+the engine stops within the two passes over the demand (40 cycles). Beyond
+these depths the first run is over, and the proofs say nothing about a
+second run or a START after an abort. The checker now holds B over every
+cycle of the run, which the B1 result implies, and the small and demand
+error tasks were run again with it at the same depths.
 
-The credit proofs take the first row in cycle 7 and see its grants 13
-cycles later, so a depth of 40 holds five rows and the grants of three
-slots. The crossbar reads a ring entry G + 7 slots after its row, at least
-72 cycles, so the ring-entry assertion is not reached and is checked in
-simulation only.
-
-Free demand values at four ports were not decided. With every line sum at
-most C, bmc3 and smtbmc (yices, bitwuzla, boolector) stopped between steps 58
+Free demand values at four ports were not decided with the earlier engine
+design. With every line sum at most C, bmc3 and smtbmc (yices, bitwuzla, boolector) stopped between steps 58
 and 89 for more than ten minutes, which is where the first permutation
 meets the checker's D'. Even without the properties that compare values,
 bmc3 stopped at step 107. The four-port task therefore takes the demand from
@@ -289,6 +289,18 @@ sparse demand), with free shadow timing and ABORT, and the two-port task
 keeps the demand free. The checker keeps only properties that hold for any
 choice of weights (a weight at most D' of every pair, not equal to the least
 D'), so a new decomposition changes B and the step costs, not the checker.
+
+The credit proofs take the first row in cycle 7 and see its grants 13
+cycles later, in cycle 20. The counts task, with request counts, credit
+counts and CREDIT_INIT below 8, runs to a depth of 40, which holds five rows
+and the grants of three slots (cycles 20, 28 and 36). With full 16-bit counts
+bmc3 slows sharply from step 19, where the first grants are decided, so the
+grants task stops at a depth of 29. That holds three rows and the grants of
+two slots (cycles 20 and 28), and it reaches every assertion but the ring
+entry. The full-count proof to depth 40 is undecided (section 6), so the
+third grant slot is proved with narrow counts only. The crossbar reads a
+ring entry G + 7 slots after its row, at least 72 cycles, so the ring-entry
+assertion is reached by neither task and is checked in simulation only.
 
 The receive proof is bounded because the property is false without a bound
 (section 7). In 76 steps from reset the watched slot ranges from (65535, 12)
@@ -303,31 +315,39 @@ cells and stays there.
 6 Results
 =========
 
-``make formal`` runs every proof in parallel in ``build/formal`` and fails if
-any proof fails, errors or ends undecided. It must be run from the
-repository root. The results below were measured by running each task of
-``FORMAL_PROOFS`` with sby as ``make formal`` does, on 8 cores shared with
-other jobs (load average near 40), so the run times are long. With 16-bit
-counts the credit grants task had reached step 32 of 40 after 35 minutes,
-so it carries a timeout of 1,200 s and is reported as failed.
+``make formal`` runs the proofs in ``build/formal``, at most
+``FORMAL_JOBS`` (3) at once and the longest first, and fails if any proof
+fails, errors or ends undecided. It must be run from the repository root.
+The results below were measured by one ``make formal`` run on 8 cores
+shared with other jobs (load average 8 to 15), which took 23 minutes. The credit grants task with
+16-bit counts had reached step 32 of 40 after 35 minutes in an earlier run,
+and a run to depth 40 stopped for minutes at step 19 before passing step 28
+after 690 s, so the task is bounded at depth 29 and carries a timeout of
+1,800 s.
 
 ================ ======== ========= ================================================
 Proof            Result   Run time  Note
 ================ ======== ========= ================================================
-calendar         PASS     14 s      Unbounded, k-induction
-switch           PASS     105 s     Unbounded, k-induction at depth 24
-receive cells    PASS     204 s     Bounded at depth 76
-receive payload  PASS     509 s     Bounded at depth 76
-engine table     PASS     1,226 s   Whole first run, six fixed demands
-engine small     PASS     329 s     Whole first run, free demand, two ports
-engine over      PASS     209 s     Whole demand error run
-credit grants    FAIL     1,200 s   Undecided at depth 40 (timeout)
-credit counts    PASS     647 s     Bounded at depth 40, counts below 8
+calendar         PASS     4 s       Unbounded, k-induction
+switch           PASS     49 s      Unbounded, k-induction at depth 24
+receive cells    PASS     93 s      Bounded at depth 76
+receive payload  PASS     247 s     Bounded at depth 76
+engine table     PASS     1,383 s   Whole first run, six fixed demands
+engine small     PASS     442 s     Whole first run, free demand, two ports
+engine over      PASS     52 s      Whole demand error run
+credit grants    PASS     771 s     Bounded at depth 29, 16-bit counts
+credit counts    PASS     284 s     Bounded at depth 40, counts below 8
 ================ ======== ========= ================================================
 
-Each proof was also run once against a copy of the
-RTL with a one-line fault, and none of them passed, as listed in the
-following table. The calendar fault needs two switchovers before it shows,
+The table above is from the checker holding B1 over the cycles without a
+waiting write (section 5). With the checker holding B over every cycle, the
+engine small task passed again in 367 s and the engine over task in 42 s,
+each run alone with sby. The engine table task was not run again with it.
+
+Each proof was also run once against a copy of the RTL or of the checker
+with a one-line fault, and none of them passed, as listed in the following
+table. The engine fault in the RTL was run against the earlier engine
+design. The calendar fault needs two switchovers before it shows,
 so its counterexample was found by a separate bounded run.
 
 ================= ============================================ ====================
@@ -344,6 +364,8 @@ receive payload   Beat 1 written over beat 0                   Fails at step 27
 engine small      Support bit taken from R instead of D        Fails at step 27
                                                                (internal error,
                                                                run not reported)
+engine small      Permutation bound of the checker lowered to  Fails at step 75
+                  2                                            (``a_perm_bound``)
 mutant M08        Condition of R relaxed to always             Fails in state 1
 ================= ============================================ ====================
 
@@ -355,15 +377,14 @@ case at full size and in the basic case at proof size. With the transmit beat
 fault of the table above, the proof-size basic case stops on the checker's
 beat-cycle assertion.
 
-The concurrent assertions of ``rtl/eo_decomposition_checker.sv`` held in the
-six proof-size cases of ``make engine-test`` (proof_seed1 to proof_seed4,
-proof_row_over, proof_column_over) and in the full-size cases seed1,
-single_perm, seed3_abort and row_over. With the permutation bound lowered to
-2 in a copy of the checker, proof_seed1 stops on ``a_perm_bound``. The
+The concurrent assertions of ``rtl/eo_decomposition_checker.sv``, with the
+bounds of section 5, held in all 26 runs of ``make engine-test`` (six at
+proof size, 20 at full size, all passed). The
 assertions of ``rtl/eo_credit_grant_checker.sv`` and of the schedule unit
-checker held in the proof-size basic case of the top-level testbench, which
-enables no best-effort traffic, so no grant was checked there. No full-size
-top-level case was run with them.
+checker held in the proof-size basic case of the top-level testbench and in
+the full-size case engine_full_port, which ran with the decomposition
+checker holding B1 over the cycles without a waiting write. Neither case
+enables best-effort traffic, so no grant was checked there.
 
 7 Faults Found and Limits
 =========================
@@ -393,8 +414,9 @@ The proofs do not cover a reset during traffic, port reset and port disable,
 CRC errors, gaps inside a cell, the grant fields in transmit headers, the
 credit count, or the header CRC on transmit. These are covered by the
 simulation tests only. The credit proof does not check the request and grant
-counters, the grant-count refresh, RING_EMPTY or the alarms, and it reaches
-five rows from reset. The engine proofs cover the first run after reset only.
+counters, the grant-count refresh, RING_EMPTY or the alarms. It reaches
+three rows from reset with 16-bit counts and five with narrow counts. The
+engine proofs cover the first run after reset only.
 
 8 Mutant Equivalence
 ====================

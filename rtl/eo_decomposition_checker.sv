@@ -44,19 +44,50 @@ module eo_decomposition_checker #(
   // ==========================================================================
   // Bounds
   // ==========================================================================
-  // The cycle bound counts the steps of the algorithm at the cycles the
-  // engine spends on each: two passes over the demand, at most N^2
-  // augmentations of at most N search levels and N - 1 parent choices, at
-  // most N^2 - N + 1 permutations and C shadow rows.
+  // A level b ends with at most H (2^b - 1) left in every line, H being the
+  // largest k (N + 1 - k). Only the sum over the levels is bounded, because
+  // one level can give more permutations than its share. The cycle bound
+  // takes every search at its longest and every shadow row at its longest
+  // wait for the bank.
 
   localparam int CAPACITY = SLOTS - SLOTS / CONTROL;
-  localparam int PERM_BOUND = PORTS * PORTS - PORTS + 1;
+  localparam int TOP_LEVEL = $clog2(CAPACITY + 1) - 1;
   localparam int TREE_LATENCY = (ROW_W + 1) / 2;
+
+  function automatic int hall_width();
+    int widest;
+    widest = 0;
+    for (int k = 1; k <= PORTS; k++) begin
+      if (k * (PORTS + 1 - k) > widest) widest = k * (PORTS + 1 - k);
+    end
+    return widest;
+  endfunction
+
+  function automatic int level_left(int level);
+    int left;
+    if (level > TOP_LEVEL) return CAPACITY;
+    left = hall_width() * ((1 << level) - 1);
+    return left < CAPACITY ? left : CAPACITY;
+  endfunction
+
+  function automatic int perm_bound();
+    int scaled;
+    scaled = CAPACITY;
+    for (int level = 1; level <= TOP_LEVEL; level++) begin
+      scaled += level_left(level) << (TOP_LEVEL - level);
+    end
+    return scaled >> TOP_LEVEL;
+  endfunction
+
+  localparam int PERM_BOUND = perm_bound();
+  localparam int SEARCH_BOUND = PORTS + PORTS * PORTS * (TOP_LEVEL + 1) + TOP_LEVEL;
+  localparam int SEARCH_CYCLES = 1 + PORTS * (TREE_LATENCY + 1) + TREE_LATENCY + PORTS;
   localparam int PASS_CYCLES = 2 * PORTS * PORTS + 8;
-  localparam int AUGMENT_CYCLES = 2 + PORTS + (PORTS - 1) * (TREE_LATENCY + 3);
-  localparam int PERM_CYCLES = TREE_LATENCY + 7;
-  localparam int CYCLE_BOUND  = PASS_CYCLES + PORTS * PORTS * AUGMENT_CYCLES +
-      PERM_BOUND * PERM_CYCLES + CAPACITY + 4;
+  localparam int LEVEL_CYCLES = PORTS + 1;
+  localparam int PERM_CYCLES = 3;
+  localparam int ROW_CYCLES = 8;
+  localparam int CYCLE_BOUND = SEARCH_BOUND * SEARCH_CYCLES + PERM_BOUND * PERM_CYCLES +
+      (TOP_LEVEL + 1) * LEVEL_CYCLES + PASS_CYCLES + CAPACITY * ROW_CYCLES;
   localparam int SUM_W = DEMAND_W + ROW_W + 1;
   localparam int ELAPSED_W = $clog2(CYCLE_BOUND + 2) + 1;
   localparam int TOTAL_W = $clog2(PERM_BOUND + 2) + 1;
@@ -165,7 +196,6 @@ module eo_decomposition_checker #(
   logic   [    SLOTS-1:0]            written_q;
   logic                              perm_take;
   logic                              write_take;
-  logic                              write_wait;
   logic                              run_end;
   logic                              row_in_frame;
   logic                              busy_q;
@@ -174,7 +204,6 @@ module eo_decomposition_checker #(
   assign run_start  = start && !busy;
   assign perm_take  = perm_valid && perm_ready;
   assign write_take = write_valid && write_ready;
-  assign write_wait = write_valid && !write_ready;
   assign row_in_frame = (SLOT_W + 1)'(write_row) < (SLOT_W + 1)'(SLOTS);
   assign busy_fell    = busy_q && !busy;
   assign run_end    = done_event || demand_error_event || internal_error_event ||
@@ -210,7 +239,7 @@ module eo_decomposition_checker #(
         given_q      <= given_q + SUM_W'(perm_weight);
         perm_total_q <= perm_total_q + 1'b1;
       end
-      if (busy && !write_wait && cycles_q != '1) cycles_q <= cycles_q + 1'b1;
+      if (busy && cycles_q != '1) cycles_q <= cycles_q + 1'b1;
       if (write_take && row_in_frame) written_q[ROW_INDEX_W'(write_row)] <= 1'b1;
     end
   end
