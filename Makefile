@@ -37,8 +37,11 @@ COVERAGE      ?= 0
 VERILATE_JOBS ?= 2
 
 # Simulations stay single-threaded, because cases and mutants run side by
-# side and already fill the cores.
+# side and already fill the cores. Large functions are split across files,
+# because one sequential block of the element otherwise becomes a single
+# function that gcc takes over 15 minutes to compile.
 VERILATOR_BUILD_FLAGS := --main --exe --timing --verilate-jobs $(VERILATE_JOBS) \
+                         --output-split-cfuncs 3000 \
                          $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
 verilator_compile = +$(MAKE) --no-print-directory -C $(@D) -f $(notdir $@).mk
