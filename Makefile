@@ -292,6 +292,7 @@ ci:
 	    awk '{ n += $$2; if (NR == 1 || $$7 < lo) lo = $$7; if ($$9 > hi) hi = $$9 } \
 	    END { printf "target1: %d reserved cells, latency min %d max %d cycles\n", n, lo, hi }'; \
 	grep -h '^target2:' $(BUILD)/ci/engine-test.log 2> /dev/null; \
+	grep -h '^target4:' build/results/full/be_half_calendar.log 2> /dev/null; \
 	grep -h '^coverage:' $(BUILD)/ci/coverage-report.log 2> /dev/null; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
