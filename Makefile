@@ -229,7 +229,7 @@ coverage-report: $(COVERAGE_LOGS)
 CI_JOBS        ?= 8
 CI_COVERAGE    ?= 1
 CI_FORMAL      ?= 1
-KNOWN_FAILURES := full/credit_pool full/interrupts full/reset_first_access proof/interrupts
+KNOWN_FAILURES :=
 
 CI_CHECKS := lint elab $(if $(filter 1,$(CI_FORMAL)),formal)
 CI_COUNTS := model-test engine-test $(if $(SCHED_LOGS),sched-test) mutant-summary \
