@@ -563,29 +563,22 @@ checked through the ``off`` and ``tx`` records of the model.
 6.5 Results
 -----------
 
-The results with the full-size testbench (``make build/results/full/NAME.log``)
-are given in the following table. Every case was run on the element with
-the credit scheduler and the registered deskew pins (commit 9c2c9b0) and
-before those were added (commit 30f148d), with the same results. Both
-failures are RTL faults. Their fixes (the receive valid taken with the port
-state of its pin cycle, and status bits visible from the cycle after their
-event) are not in that RTL.
+The results of these cases in ``make ci`` on the integrated element are
+given in the following table. Both ``interrupts`` and ``reset_first_access``
+first failed on RTL faults (``irq`` one cycle late after SWITCH_DONE,
+SWITCH_MISSED and PORT_ALARM, and a header beat in the cycle before
+PORT_RESET takes effect not counted), and pass since the receive valid is
+taken with the port state of its pin cycle and status bits are visible from
+the cycle after their event.
 
 ======================== ======= ==============================================
-Case                     Result  Reason
+Case                     Result  Figures
 ======================== ======= ==============================================
 ``counters_rate``        Pass    1,376 counter reads exact
 ``counters_clear``       Pass    768 counter reads exact
-``interrupts``           Fail    ``irq`` rises one cycle late after SWITCH_DONE,
-                                 SWITCH_MISSED and PORT_ALARM. The 17 checks
-                                 after register writes pass. The proof-size
-                                 build fails the same three checks, and passes
-                                 with the fixed interrupt RTL
-``reset_first_access``   Fail    A header beat presented in the cycle before
-                                 PORT_RESET takes effect is not counted in
-                                 RX_GOOD (ports 8, 14 and 25). The header beat
-                                 in the first cycle after the release of port
-                                 28 is accepted and counted as specified
+``interrupts``           Pass    Every ``irq`` check, at full and proof size
+``reset_first_access``   Pass    Header beats in the cycle before a port reset
+                                 and in the first cycle after its release
 ``skew_limit``,          Pass    288 counter reads exact in each
 ``crc_delineation``,
 ``gap``, ``port_reset``,
