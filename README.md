@@ -138,6 +138,23 @@ is buffered only at placement.
 | +915.1 | `u_scheduler.g_input[5].u_input.be_reset` | `u_scheduler.pool_q[95]` |
 | +922.5 | `u_scheduler.g_input[5].u_input.be_reset` | `u_scheduler.pool_q[90]` |
 
+The ten worst setup paths of the full-size element (`make synth`), measured
+before the credit scheduler and the present engine were added, are listed in
+the following table. No datapath unit appears among them.
+
+| Slack (ps) | Start | End |
+|---|---|---|
+| +868.9 | `paddr[3]` | `prdata[1]` |
+| +870.5 | `paddr[3]` | `credit_init[421]` |
+| +870.5 | `paddr[3]` | `credit_init[422]` |
+| +870.5 | `paddr[3]` | `credit_init[423]` |
+| +870.5 | `paddr[3]` | `credit_init[424]` |
+| +870.5 | `paddr[3]` | `credit_init[425]` |
+| +870.5 | `paddr[3]` | `credit_init[426]` |
+| +870.5 | `paddr[3]` | `credit_init[427]` |
+| +870.5 | `paddr[3]` | `credit_init[428]` |
+| +870.5 | `paddr[3]` | `credit_init[429]` |
+
 ## Known issues
 
 Each entry below is a missing feature, a missed target, an open review
