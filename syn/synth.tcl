@@ -25,8 +25,9 @@ foreach lib $cell_libs {
 read_slang -DSYNTHESIS -DEO_ASAP7_MACROS -f rtl/eo_top.f --top eo_top -GPORTS=$ports
 hierarchy -check -top eo_top
 
-# Generic synthesis
-synth -top eo_top -flatten
+# Generic synthesis, hierarchy kept so that ABC maps each unit on its own
+# (a flat element of over 200,000 flops keeps ABC busy for hours)
+synth -top eo_top
 opt_clean -purge
 
 # Technology mapping
@@ -49,5 +50,5 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 
 # Reports
-tee -o $out/stat.txt stat {*}[concat {*}[lmap lib [concat $cell_libs $macro_libs] {list -liberty $lib}]]
+tee -o $out/stat.txt stat -top eo_top {*}[concat {*}[lmap lib [concat $cell_libs $macro_libs] {list -liberty $lib}]]
 write_verilog -noattr $out/eo_top_netlist.v
