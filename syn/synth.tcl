@@ -22,11 +22,14 @@ foreach lib $macro_libs {
 foreach lib $cell_libs {
   read_liberty -lib $lib
 }
-read_slang -DSYNTHESIS -DEO_ASAP7_MACROS -f rtl/eo_top.f --top eo_top -GPORTS=$ports
+# Slang flattens the design unless told to keep the hierarchy. Every unit
+# stays a module of its own, so ABC maps one unit at a time (a flat element of
+# over 200,000 flops keeps ABC busy for hours).
+read_slang -DSYNTHESIS -DEO_ASAP7_MACROS -f rtl/eo_top.f --top eo_top -GPORTS=$ports \
+  --keep-hierarchy
 hierarchy -check -top eo_top
 
-# Generic synthesis, hierarchy kept so that ABC maps each unit on its own
-# (a flat element of over 200,000 flops keeps ABC busy for hours)
+# Generic synthesis
 synth -top eo_top
 opt_clean -purge
 
