@@ -2,13 +2,15 @@
 # synth.tcl : Yosys synthesis onto ASAP7 at the slow corner
 # ----------------------------------------------------------------------------
 # Run as: yosys -c syn/synth.tcl, with PORTS, LIB_DIR and OUT in the
-# environment. Liberty files are unpacked into OUT by the Makefile.
+# environment. PARAMS, if set, holds further parameter overrides for slang
+# (-GNAME=VALUE words). Liberty files are unpacked into OUT by the Makefile.
 
 yosys -import
 
 set ports   $::env(PORTS)
 set lib_dir $::env(LIB_DIR)
 set out     $::env(OUT)
+set params  [expr {[info exists ::env(PARAMS)] ? $::env(PARAMS) : ""}]
 
 set cell_libs [glob $lib_dir/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE,SEQ}_RVT_SS_nldm_*.lib]
 set macro_libs [list $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib \
@@ -26,7 +28,7 @@ foreach lib $cell_libs {
 # stays a module of its own, so ABC maps one unit at a time (a flat element of
 # over 200,000 flops keeps ABC busy for hours).
 read_slang -DSYNTHESIS -DEO_ASAP7_MACROS -f rtl/eo_top.f --top eo_top -GPORTS=$ports \
-  --keep-hierarchy
+  {*}$params --keep-hierarchy
 hierarchy -check -top eo_top
 
 # Generic synthesis
