@@ -87,7 +87,7 @@ reported without failing the run, and each of them is a known issue below.
 | `make formal` | SymbiYosys proofs at proof size |
 | `make spacing` | Target 3 on the reference model with every miss listed (outside `make ci`) |
 | `make engine-spacing` | Target 3 on the RTL engine over 200 matrices (outside `make ci`) |
-| `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports, outside `make ci`) |
+| `make synth` | Synthesis onto ASAP7 with the hierarchy kept, and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports, outside `make ci`) |
 
 The mutants of `dv/mutants/mutants.tsv` are deliberate test bugs, each
 applied to a copy of the sources. The runner finds a mutant's line by its
@@ -107,8 +107,8 @@ named in each row. Targets are the element's requirements.
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 30,478 from start to the last shadow write (seeds 1 to 10), 29,052 to 30,857 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % (202,121 of 204,800) on the RTL engine and on the reference model, misses listed per row | `make engine-spacing` (RTL), `make spacing` (model) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.84 % (48,308 cells in 48,384 free pairs over three frames, every input backlogged) | `make test` (case `be_half_calendar`) |
-| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 177,091 cells (39,526 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
-| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +811.8 ps, APB address to read data (no wire load) | `make synth SYNTH_PORTS=8` |
+| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 195,854 cells (41,194 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
+| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +936.4 ps, best-effort reset to credit pool in the credit scheduler (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 888,333 cells (126,556 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros, before the credit scheduler and the present engine were added | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +868.9 ps, APB address to read data (no wire load), before the credit scheduler and the present engine were added | `make synth` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
@@ -119,24 +119,27 @@ named in each row. Targets are the element's requirements.
 
 ## Worst paths after synthesis
 
-The ten worst setup paths of the eight-port element (`make synth
-SYNTH_PORTS=8`) are listed in the following table. They were taken at
+Synthesis keeps the hierarchy, and every instance becomes a module of its
+own. ABC maps each module without the arrival times at its inputs, so a path
+that crosses units with logic on both sides can come out slower than in a
+flat netlist. The ten worst setup paths of the eight-port element (`make
+synth SYNTH_PORTS=8`) are listed in the following table. They were taken at
 400 MHz, slow corner, before placement, with no wire load and an ideal clock.
 Inputs carry 750 ps of external delay, and `rst_n` is not timed because it
 is buffered only at placement.
 
 | Slack (ps) | Start | End |
 |---|---|---|
-| +811.8 | `paddr[2]` | `prdata[1]` |
-| +815.1 | `paddr[2]` | `prdata[0]` |
-| +847.6 | `paddr[2]` | `prdata[2]` |
-| +867.0 | `paddr[2]` | `prdata[3]` |
-| +910.4 | `paddr[3]` | `prdata[4]` |
-| +911.9 | `u_scheduler.g_input[5].u_input.be_reset` | `u_scheduler.pool_q[91]` |
-| +914.0 | `credit_init[64]` | `u_scheduler.pool_q[77]` |
-| +915.0 | `u_scheduler.g_input[5].u_input.be_reset` | `u_scheduler.pool_q[94]` |
-| +915.1 | `u_scheduler.g_input[5].u_input.be_reset` | `u_scheduler.pool_q[95]` |
-| +922.5 | `u_scheduler.g_input[5].u_input.be_reset` | `u_scheduler.pool_q[90]` |
+| +936.4 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[127]` |
+| +939.4 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[93]` |
+| +940.0 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[94]` |
+| +940.6 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[95]` |
+| +941.0 | `u_scheduler/credit_base_q[97]` | `u_scheduler/pool_q[110]` |
+| +943.7 | `u_scheduler/credit_base_q[97]` | `u_scheduler/pool_q[111]` |
+| +949.3 | `u_scheduler/init_write[3]` | `u_scheduler/pool_q[63]` |
+| +949.8 | `u_scheduler/credit_base_q[37]` | `u_scheduler/pool_q[47]` |
+| +950.5 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[126]` |
+| +952.9 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[125]` |
 
 The ten worst setup paths of the full-size element (`make synth`), measured
 before the credit scheduler and the present engine were added, are listed in
