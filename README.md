@@ -109,8 +109,8 @@ named in each row. Targets are the element's requirements.
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.84 % (48,308 cells in 48,384 free pairs over three frames, every input backlogged) | `make test` (case `be_half_calendar`) |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 195,854 cells (41,194 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +936.4 ps, best-effort reset to credit pool in the credit scheduler (no wire load) | `make synth SYNTH_PORTS=8` |
-| Full-size element after synthesis | reported | 888,333 cells (126,556 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros, before the credit scheduler and the present engine were added | `make synth` |
-| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +868.9 ps, APB address to read data (no wire load), before the credit scheduler and the present engine were added | `make synth` |
+| Full-size element after synthesis | reported | 1,510,213 cells (221,270 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
+| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +755.3 ps, CREDIT_INIT write to credit pool in the credit scheduler (no wire load) | `make synth` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,478 of 1,484 lines, 7 points excluded with reasons), over 27 full-size and 2 proof-size cases and 44 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (688 of 693 arms), cover points 9 of 9 | `make coverage` |
@@ -126,7 +126,9 @@ flat netlist. The ten worst setup paths of the eight-port element (`make
 synth SYNTH_PORTS=8`) are listed in the following table. They were taken at
 400 MHz, slow corner, before placement, with no wire load and an ideal clock.
 Inputs carry 750 ps of external delay, and `rst_n` is not timed because it
-is buffered only at placement.
+is buffered only at placement. A full-size run takes about 83 minutes on a
+shared eight-core machine, 50 of them in technology mapping, and an
+eight-port run about 11 minutes.
 
 | Slack (ps) | Start | End |
 |---|---|---|
@@ -141,22 +143,38 @@ is buffered only at placement.
 | +950.5 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[126]` |
 | +952.9 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[125]` |
 
-The ten worst setup paths of the full-size element (`make synth`), measured
-before the credit scheduler and the present engine were added, are listed in
-the following table. No datapath unit appears among them.
+The ten worst setup paths of the full-size element (`make synth`) are
+listed in the following table. Every one of them ends in the credit pool of
+the credit scheduler, and no datapath unit appears among them.
 
 | Slack (ps) | Start | End |
 |---|---|---|
-| +868.9 | `paddr[3]` | `prdata[1]` |
-| +870.5 | `paddr[3]` | `credit_init[421]` |
-| +870.5 | `paddr[3]` | `credit_init[422]` |
-| +870.5 | `paddr[3]` | `credit_init[423]` |
-| +870.5 | `paddr[3]` | `credit_init[424]` |
-| +870.5 | `paddr[3]` | `credit_init[425]` |
-| +870.5 | `paddr[3]` | `credit_init[426]` |
-| +870.5 | `paddr[3]` | `credit_init[427]` |
-| +870.5 | `paddr[3]` | `credit_init[428]` |
-| +870.5 | `paddr[3]` | `credit_init[429]` |
+| +755.3 | `u_scheduler/init_write[18]` | `u_scheduler/pool_q[303]` |
+| +763.9 | `u_scheduler/be_reset[0]` | `u_scheduler/pool_q[15]` |
+| +767.6 | `u_scheduler/be_reset[16]` | `u_scheduler/pool_q[270]` |
+| +768.9 | `u_scheduler/be_reset[16]` | `u_scheduler/pool_q[271]` |
+| +769.7 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[94]` |
+| +770.4 | `u_scheduler/be_reset[29]` | `u_scheduler/pool_q[478]` |
+| +773.2 | `u_scheduler/be_reset[0]` | `u_scheduler/pool_q[14]` |
+| +774.4 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[95]` |
+| +775.1 | `u_scheduler/init_write[14]` | `u_scheduler/pool_q[239]` |
+| +775.5 | `u_scheduler/be_reset[16]` | `u_scheduler/pool_q[269]` |
+
+The cells of each unit, summed over its own modules, are given in the
+following table for both sizes (`make synth SYNTH_PORTS=8`, `make synth`).
+Macros are counted with the cells.
+
+| Unit | Cells, 8 ports | Flops, 8 ports | Cells, 32 ports | Flops, 32 ports | Macros, 32 ports |
+|---|---|---|---|---|---|
+| Crossbar (`u_crossbar`) | 40,329 | 6,326 | 634,000 | 49,944 | 0 |
+| Credit scheduler (`u_scheduler`) | 53,205 | 8,629 | 312,699 | 49,783 | 3 |
+| Schedule unit (`u_schedule`) | 26,813 | 4,046 | 317,769 | 44,040 | 0 |
+| Receive ports (`u_rx`) | 28,124 | 7,842 | 112,610 | 31,368 | 192 |
+| Transmit ports (`u_tx`) | 23,698 | 10,434 | 94,600 | 41,736 | 0 |
+| Registers and counters (`u_csr`) | 20,619 | 3,541 | 30,290 | 3,591 | 7 |
+| Calendar store (`u_calendar`) | 2,839 | 347 | 8,018 | 779 | 8 |
+| Frame timer (`u_timer`) | 227 | 29 | 227 | 29 | 0 |
+| Element | 195,854 | 41,194 | 1,510,213 | 221,270 | 210 |
 
 ## Known issues
 
@@ -172,9 +190,6 @@ finding or a limit of the verification.
   granted. RING_EMPTY rises up to 13 cycles before the refund of the last
   grant. At the proof size a FRAME_LOAD moves the ring index of grants in
   the ring. Best effort before the first switchover is not specified.
-- The full-size synthesis figures are of the element before the credit
-  scheduler and the present schedule engine were added. The complete
-  element has been synthesized at eight ports only (+811.8 ps).
 - `make pnr` is not written, and no timing after placement exists. The
   eight-port element is over 40,000 cells after synthesis, so the layout
   has to run unit by unit. Every group of four ports decodes its own copy of
