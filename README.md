@@ -128,7 +128,7 @@ synth SYNTH_PORTS=8`) are listed in the following table. They were taken at
 Inputs carry 750 ps of external delay, and `rst_n` is not timed because it
 is buffered only at placement. A full-size run takes about 83 minutes on a
 shared eight-core machine, 50 of them in technology mapping, and an
-eight-port run about 11 minutes.
+eight-port run 11 to 18 minutes.
 
 | Slack (ps) | Start | End |
 |---|---|---|
