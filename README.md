@@ -122,13 +122,17 @@ named in each row. Targets are the element's requirements.
 Synthesis keeps the hierarchy, and every instance becomes a module of its
 own. ABC maps each module without the arrival times at its inputs, so a path
 that crosses units with logic on both sides can come out slower than in a
-flat netlist. The ten worst setup paths of the eight-port element (`make
-synth SYNTH_PORTS=8`) are listed in the following table. They were taken at
+flat netlist. A full-size run takes about 83 minutes on a shared eight-core
+machine, 50 of them in technology mapping, and an eight-port run 11 to 18
+minutes.
+
+The ten worst setup paths of the eight-port element (`make synth
+SYNTH_PORTS=8`) are listed in the following table. They were taken at
 400 MHz, slow corner, before placement, with no wire load and an ideal clock.
 Inputs carry 750 ps of external delay, and `rst_n` is not timed because it
-is buffered only at placement. A full-size run takes about 83 minutes on a
-shared eight-core machine, 50 of them in technology mapping, and an
-eight-port run 11 to 18 minutes.
+is buffered only at placement. One flop of the calendar store (bit 7 of the
+commit position) is left untimed at both sizes, because synthesis reduced its
+input to `rst_n`.
 
 | Slack (ps) | Start | End |
 |---|---|---|
