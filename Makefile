@@ -102,6 +102,7 @@ include dv/tests.mk
 include dv/tb/engine/engine.mk
 include dv/tb/sched/sched.mk
 include dv/formal/formal.mk
+include dv/gls/gls.mk
 
 test: model-test engine-test sched-test tb-test
 

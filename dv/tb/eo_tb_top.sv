@@ -39,12 +39,17 @@ module eo_tb_top #(
   initial clk = 1'b0;
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
+  // A synthesized netlist has its parameters fixed and no bound checkers
+`ifdef EO_GATE_LEVEL
+  eo_top u_dut (
+`else
   eo_top #(
       .PORTS  (PORTS),
       .BEATS  (BEATS),
       .SLOTS  (SLOTS),
       .CONTROL(CONTROL)
   ) u_dut (
+`endif
       .clk     (clk),
       .rst_n   (rst_n),
       .rx_valid(rx_valid),
