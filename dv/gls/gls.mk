@@ -13,15 +13,22 @@ GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    := $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(wildcard $(GLS_CELL_DIR)/empty.v)
 GLS_MACROS   := dv/gls/fakeram7_256x256.v dv/gls/fakeregfile_32x46.v \
                 dv/gls/fakeregfile_128x64.v
+GLS_FLOPS    := dv/gls/asap7_flops.v
 GLS_CASES    := $(CASES_PROOF)
 GLS_RESETS   := 1 8
 GLS_PORTS    := $(patsubst -GPORTS=%,%,$(filter -GPORTS=%,$(PROOF_PARAMS)))
 
 GLS_CASE_LOGS  := $(GLS_CASES:%=$(GLS_BUILD)/results/%.log)
+GLS_MACRO_LOGS := $(GLS_CASES:%=$(GLS_BUILD)/macro_results/%.log)
 GLS_RESET_LOGS := $(GLS_RESETS:%=$(GLS_BUILD)/reset/reset_%.log)
-GLS_LOGS       := $(GLS_CASE_LOGS) $(GLS_RESET_LOGS) $(GLS_BUILD)/reset/no_reset.log
+GLS_LOGS       := $(GLS_MACRO_LOGS) $(GLS_CASE_LOGS) $(GLS_RESET_LOGS) \
+                  $(GLS_BUILD)/reset/no_reset.log
 
-# The cell models carry UDP tables and specify blocks, which only warn
+# Verilator takes the flops of dv/gls in place of the PDK's sequential
+# models (see that file). The other cell models carry specify blocks, which
+# only warn.
+GLS_VERILATOR_CELLS := $(foreach file,$(GLS_CELLS),$(if $(findstring _SEQ_RVT_,$(file)),,$(file))) \
+                       $(GLS_FLOPS)
 GLS_VERILATOR_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ps/1ps --assert \
                        -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
                        --x-initial unique --x-assign unique \
@@ -61,18 +68,38 @@ $(GLS_NETLIST): syn/synth.tcl rtl/eo_top.f $(RTL_FILES) | gls-tools
 gls-netlist: $(GLS_NETLIST)
 
 # ============================================================================
+# Top-level cases on the RTL with macros
+# ============================================================================
+# The RTL runs never take the macro branch of the RAM wrappers. Here the RTL
+# is built with EO_ASAP7_MACROS and the macro models, with every bound
+# checker, so a wrapper or model fault is told apart from a netlist fault.
+
+$(GLS_BUILD)/tb_macros/Veo_tb_top: $(TB_RTL_LIST) $(TB_RTL_FILES) $(GLS_MACROS) $(TB_SOURCES) \
+    $(TB_INCLUDES) $(TB_WAIVERS) $(TB_DPI) $(TB_REGS_H)
+	@mkdir -p $(@D)
+	verilator $(TB_VERILATOR_FLAGS) $(TB_PARAMS_proof) -DEO_ASAP7_MACROS \
+	    -Mdir $(@D) -o Veo_tb_top -CFLAGS -I$(abspath $(dir $(TB_REGS_H))) \
+	    $(TB_WAIVERS) -f $(TB_RTL_LIST) $(GLS_MACROS) $(TB_SOURCES) $(TB_DPI)
+	$(verilator_compile)
+
+$(GLS_BUILD)/macro_results/%.log: $(GLS_BUILD)/tb_macros/Veo_tb_top build/cases/proof/%.stim
+	$(call tb_run,proof)
+
+# ============================================================================
 # Top-level cases on the netlist
 # ============================================================================
 # The netlist takes the place of the RTL in the proof-size testbench, and the
-# bound checkers of the RTL are left out.
+# bound checkers of the RTL are left out. The C++ is compiled without
+# optimization, because the cases are short and gcc otherwise spends most of
+# half an hour on the cell-level code.
 
-$(GLS_BUILD)/tb/Veo_tb_top: $(GLS_NETLIST) $(GLS_MACROS) $(TB_SOURCES) $(TB_INCLUDES) \
+$(GLS_BUILD)/tb/Veo_tb_top: $(GLS_NETLIST) $(GLS_MACROS) $(GLS_FLOPS) $(TB_SOURCES) $(TB_INCLUDES) \
     $(TB_DPI) $(TB_REGS_H) | gls-tools
 	@mkdir -p $(@D)
 	verilator $(GLS_VERILATOR_FLAGS) $(TB_PARAMS_proof) -Mdir $(@D) -o Veo_tb_top \
 	    -CFLAGS -I$(abspath $(dir $(TB_REGS_H))) \
-	    $(GLS_CELLS) $(GLS_MACROS) $(GLS_NETLIST) $(TB_SOURCES) $(TB_DPI)
-	$(verilator_compile)
+	    $(GLS_VERILATOR_CELLS) $(GLS_MACROS) $(GLS_NETLIST) $(TB_SOURCES) $(TB_DPI)
+	+$(MAKE) --no-print-directory -C $(@D) -f Veo_tb_top.mk OPT_FAST=-O0
 
 $(GLS_BUILD)/results/%.log: $(GLS_BUILD)/tb/Veo_tb_top build/cases/proof/%.stim
 	$(call tb_run,proof)
