@@ -198,7 +198,7 @@ module eo_gls_reset_tb #(
     end else if (errors > 0) begin
       $display("FAIL reset %0d: %0d register reads wrong", reset_cycles, errors);
     end else begin
-      $display("PASS reset %0d: control outputs known in every one of %0d cycles after reset",
+      $display("PASS reset %0d: control outputs known and idle tx_data zero in all %0d cycles",
                reset_cycles, cycle);
     end
     $finish(0);
