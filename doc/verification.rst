@@ -1300,3 +1300,124 @@ The following points are not covered by this testbench:
   baselined under full load, which waits for the refresh pointer, is not
   measured.
 * The fill of free pairs (target 4) is measured at the top level, not here.
+
+12 Gate-Level Simulation
+========================
+
+The synthesized netlist of the proof-size element (PORTS 4, BEATS 2, SLOTS 16,
+CONTROL 8) is simulated with the ASAP7 cell models in the runs started
+by ``make gls``. The synthesis script builds it with the proof parameters into
+``build/synth_proof``, with the hierarchy kept. The proof size is used because
+it holds every unit of the element and has top-level cases of its own, and
+because it synthesizes in minutes where the full-size element takes hours.
+
+12.1 Models
+-----------
+
+The cells are simulated with the RVT model files and ``empty.v`` of the PDK.
+Their flops are UDP tables, so every flop starts at X in Icarus. Verilator
+5.052 gives these UDP flops no nonblocking update, and in a chain of three of
+them one clock edge moved a bit through two flops. The Verilator build
+therefore replaces the PDK's sequential model file with ``dv/gls/asap7_flops.v``,
+which models the same flop cells from their Liberty functions. Icarus runs
+the PDK models unchanged. Both simulators ignore the specify blocks, so the
+runs are zero-delay and contain no timing check.
+
+The register-file and RAM macros are simulated with models of their own in
+``dv/gls``, written from the pin lists of their Liberty files. Their behaviour
+is given in the following table.
+
+====================== =========================================================
+Macro                  Behaviour of the model
+====================== =========================================================
+``fakeregfile_32x46``  Write under the bit mask. Read data registered when
+                       ``ren_in`` is high and held otherwise. A read of the
+                       address written in the same cycle returns X.
+``fakeregfile_128x64`` As ``fakeregfile_32x46``
+``fakeram7_256x256``   One access per cycle. Read data registered on a read
+                       and X after a write.
+====================== =========================================================
+
+An enable or write enable at X makes the read data X and the written word X,
+so an unknown control is not masked by the model. The proof-size netlist
+contains 24 ``fakeregfile_32x46`` macros (the deskew buffers) and neither of
+the other two.
+
+12.2 Top-level cases
+--------------------
+
+The RTL runs of section 4 never take the macro branch of the RAM wrappers.
+The proof-size cases ``basic`` and ``interrupts`` therefore first run on the
+RTL built with ``EO_ASAP7_MACROS`` and the macro models of section 12.1, with
+every bound checker in place. A fault of a wrapper or a model shows up there
+and is not mistaken for a netlist fault.
+
+The same cases ``basic`` and ``interrupts`` run on the netlist in
+Verilator, with the stimulus and expectation files of the RTL runs. The
+testbench is built with the define ``EO_GATE_LEVEL``, which instantiates
+``eo_top`` without parameters. Every check of the testbench works on the pins
+and stays in force: the transmit records of the expectation file, the target 1
+latency, APB responses and read data, the counter monitor and the ``irq``
+checks. The bound checkers of ``rtl/*_checker.sv`` are not compiled, so their
+assertions are not evaluated on the netlist. Verilator is two-state, and every
+flop and macro word starts from a random value (seed 1), as in the RTL runs.
+
+12.3 Reset from unknown state
+-----------------------------
+
+The testbench ``dv/gls/eo_gls_reset_tb.sv`` runs the netlist in Icarus, where
+every flop and RAM word starts at X. The receive inputs and the APB bus are
+held idle at zero, and ``rst_n`` is low from time zero for a given number of
+rising edges. For 1,000 cycles after the release the outputs are sampled at
+every falling edge. Each of ``tx_valid`` (every port), ``irq``, ``pready`` and
+``pslverr`` must be 0 or 1, and ``tx_data`` of a port with ``tx_valid`` low
+must be zero. In the middle of this span ID, INT_STATUS and COUNTER[0][0] are
+read and compared with their reset values from the Interface Specification.
+
+The Interface Specification gives no minimum length of ``rst_n``, and its frame
+timer starts after the last rising edge at which ``rst_n`` is sampled low, so
+a reset of one cycle must be enough. The run is made with one cycle and with
+the eight cycles of the top-level cases. A third run never asserts ``rst_n``
+and must report unknown control outputs, which shows that the check can fail.
+
+12.4 Results
+------------
+
+The results of ``make gls`` are given in the following table.
+
+================================ ========= ====== ==========================================
+Run                              Tool      Result Figures
+================================ ========= ====== ==========================================
+Proof-size netlist               Yosys     Built  86,260 cells, 20,587 flops, 24 macros
+``basic``, RTL with macros       Verilator Pass   72 reserved cells, latency 48 cycles
+``interrupts``, RTL with macros  Verilator Pass   473 reserved cells, latency 48 cycles,
+                                                  20 ``irq`` checks
+``basic`` on the netlist         Verilator Pass   72 reserved cells, latency 48 cycles
+``interrupts`` on the netlist    Verilator Pass   473 reserved cells, latency 48 cycles,
+                                                  20 ``irq`` checks
+Reset of 1 cycle from X          Icarus    Pass   Control outputs known and idle
+                                                  ``tx_data`` zero in all 1,009 cycles,
+                                                  three reads exact
+Reset of 8 cycles from X         Icarus    Pass   As for 1 cycle
+No reset                         Icarus    Pass   Control outputs X in all 1,099 cycles,
+                                                  as required of this run
+================================ ========= ====== ==========================================
+
+No RTL fault was found. The first netlist build in Verilator used the PDK's
+UDP flops and failed both cases, with the second beat of every switched cell
+zero, until the flop models of section 12.1 replaced them. The same cases
+pass on the RTL with the macro models, so the failure lay in the simulation
+of the flops and not in the netlist.
+
+12.5 Limits
+-----------
+
+The following points are not covered:
+
+* The assertions of the bound checkers, which are not part of the netlist.
+* Timing. The runs are zero-delay without SDF, so setup and hold rest on the
+  static timing of ``make synth``.
+* The eight-port and full-size netlists, which are not simulated.
+* X propagation in traffic. The cases run in the two-state Verilator, and the
+  Icarus run keeps every input idle, so a reset under traffic, a port reset
+  and the engine are not run from X.

@@ -62,6 +62,7 @@ free are granted to best-effort traffic against egress credit.
 | `dv/tb/` | Top-level testbench, the schedule unit testbench (`engine/`) and the credit scheduler testbench (`sched/`) |
 | `dv/tests/cases/` | Top-level case definitions |
 | `dv/formal/` | SymbiYosys proofs and the mutant equivalence proofs |
+| `dv/gls/` | Gate-level reset testbench, macro simulation models and the `make gls` rules |
 | `dv/mutants/` | Mutant table, drawing and running scripts |
 | `dv/coverage/` | Coverage report script and exclusions |
 | `syn/` | Elaboration, synthesis and timing scripts and the SDC |
@@ -88,6 +89,7 @@ reported without failing the run, and each of them is a known issue below.
 | `make spacing` | Target 3 on the reference model with every miss listed (outside `make ci`) |
 | `make engine-spacing` | Target 3 on the RTL engine over 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports, outside `make ci`) |
+| `make gls` | Synthesis of the proof-size element, the proof-size cases on its netlist in Verilator and a reset from X in Icarus (outside `make ci`) |
 
 The mutants of `dv/mutants/mutants.tsv` are deliberate test bugs, each
 applied to a copy of the sources. The runner finds a mutant's line by its
@@ -111,6 +113,8 @@ named in each row. Targets are the element's requirements.
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +811.8 ps, APB address to read data (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 888,333 cells (126,556 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros, before the credit scheduler and the present engine were added | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +868.9 ps, APB address to read data (no wire load), before the credit scheduler and the present engine were added | `make synth` |
+| Proof-size netlist, top-level cases | pass against the reference model's expectation files | `basic` and `interrupts` pass on the netlist (72 and 473 reserved cells, latency 48 cycles) | `make gls` |
+| Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,009 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,478 of 1,484 lines, 7 points excluded with reasons), over 27 full-size and 2 proof-size cases and 44 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (688 of 693 arms), cover points 9 of 9 | `make coverage` |
@@ -183,6 +187,10 @@ finding or a limit of the verification.
 - UNUSED_GRANT and REQUEST_ERROR are compared with the testbench's own event
   counts only while best effort is off, where they must stay zero. Counter
   wrap is not reached in any case.
+- Gate-level simulation covers the proof-size netlist only. It is
+  zero-delay, the bound checkers are not part of it, and the Verilator build
+  simulates the flops with the models of `dv/gls/asap7_flops.v`, because
+  Verilator gives the PDK's UDP flops no nonblocking update.
 - The schedule engine proofs are bounded to the first run after reset. At
   four ports the demand comes from six fixed matrices, and a free demand is
   proved at two ports only.
