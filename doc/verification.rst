@@ -1403,6 +1403,10 @@ No reset                         Icarus    Pass   Control outputs X in all 1,099
                                                   as required of this run
 ================================ ========= ====== ==========================================
 
+A clean ``make -j2 gls`` took 15 minutes on a loaded machine, of which the
+synthesis took 7 and the netlist testbench build 7, so it is not part of
+``make ci``.
+
 No RTL fault was found. The first netlist build in Verilator used the PDK's
 UDP flops and failed both cases, with the second beat of every switched cell
 zero, until the flop models of section 12.1 replaced them. The same cases
