@@ -1360,7 +1360,9 @@ and stays in force: the transmit records of the expectation file, the target 1
 latency, APB responses and read data, the counter monitor and the ``irq``
 checks. The bound checkers of ``rtl/*_checker.sv`` are not compiled, so their
 assertions are not evaluated on the netlist. Verilator is two-state, and every
-flop and macro word starts from a random value (seed 1), as in the RTL runs.
+flop and macro word starts from a random value. Each case runs five times on
+the netlist, with seeds 1 to 5, so a dependence on initial values has five
+chances to show.
 
 12.3 Reset from unknown state
 -----------------------------
@@ -1392,9 +1394,10 @@ Proof-size netlist               Yosys     Built  86,260 cells, 20,587 flops, 24
 ``basic``, RTL with macros       Verilator Pass   72 reserved cells, latency 48 cycles
 ``interrupts``, RTL with macros  Verilator Pass   473 reserved cells, latency 48 cycles,
                                                   20 ``irq`` checks
-``basic`` on the netlist         Verilator Pass   72 reserved cells, latency 48 cycles
-``interrupts`` on the netlist    Verilator Pass   473 reserved cells, latency 48 cycles,
-                                                  20 ``irq`` checks
+``basic`` on the netlist         Verilator Pass   Seeds 1 to 5, 72 reserved cells,
+                                                  latency 48 cycles
+``interrupts`` on the netlist    Verilator Pass   Seeds 1 to 5, 473 reserved cells,
+                                                  latency 48 cycles, 20 ``irq`` checks
 Reset of 1 cycle from X          Icarus    Pass   Control outputs known and idle
                                                   ``tx_data`` zero in all 1,009 cycles,
                                                   three reads exact

@@ -15,10 +15,11 @@ GLS_MACROS   := dv/gls/fakeram7_256x256.v dv/gls/fakeregfile_32x46.v \
                 dv/gls/fakeregfile_128x64.v
 GLS_FLOPS    := dv/gls/asap7_flops.v
 GLS_CASES    := $(CASES_PROOF)
+GLS_SEEDS    := 1 2 3 4 5
 GLS_RESETS   := 1 8
 GLS_PORTS    := $(patsubst -GPORTS=%,%,$(filter -GPORTS=%,$(PROOF_PARAMS)))
 
-GLS_CASE_LOGS  := $(GLS_CASES:%=$(GLS_BUILD)/results/%.log)
+GLS_CASE_LOGS  := $(foreach seed,$(GLS_SEEDS),$(GLS_CASES:%=$(GLS_BUILD)/results/seed$(seed)/%.log))
 GLS_MACRO_LOGS := $(GLS_CASES:%=$(GLS_BUILD)/macro_results/%.log)
 GLS_RESET_LOGS := $(GLS_RESETS:%=$(GLS_BUILD)/reset/reset_%.log)
 GLS_LOGS       := $(GLS_MACRO_LOGS) $(GLS_CASE_LOGS) $(GLS_RESET_LOGS) \
@@ -101,8 +102,15 @@ $(GLS_BUILD)/tb/Veo_tb_top: $(GLS_NETLIST) $(GLS_MACROS) $(GLS_FLOPS) $(TB_SOURC
 	    $(GLS_VERILATOR_CELLS) $(GLS_MACROS) $(GLS_NETLIST) $(TB_SOURCES) $(TB_DPI)
 	+$(MAKE) --no-print-directory -C $(@D) -f Veo_tb_top.mk OPT_FAST=-O0
 
-$(GLS_BUILD)/results/%.log: $(GLS_BUILD)/tb/Veo_tb_top build/cases/proof/%.stim
-	$(call tb_run,proof)
+# Every case runs from several random starting states of the flops and
+# macros, one seed each
+define gls_seed_runs
+$(GLS_BUILD)/results/seed$(1)/%.log: TB_SEED = $(1)
+$(GLS_BUILD)/results/seed$(1)/%.log: $(GLS_BUILD)/tb/Veo_tb_top build/cases/proof/%.stim
+	$$(call tb_run,proof)
+endef
+
+$(foreach seed,$(GLS_SEEDS),$(eval $(call gls_seed_runs,$(seed))))
 
 # ============================================================================
 # Reset from unknown state
