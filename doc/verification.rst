@@ -1361,8 +1361,7 @@ latency, APB responses and read data, the counter monitor and the ``irq``
 checks. The bound checkers of ``rtl/*_checker.sv`` are not compiled, so their
 assertions are not evaluated on the netlist. Verilator is two-state, and every
 flop and macro word starts from a random value. Each case runs five times on
-the netlist, with seeds 1 to 5, so a dependence on initial values has five
-chances to show.
+the netlist, with seeds 1 to 5, to expose a dependence on initial values.
 
 12.3 Reset from unknown state
 -----------------------------
@@ -1399,10 +1398,10 @@ Proof-size netlist               Yosys     Built  86,260 cells, 20,587 flops, 24
 ``interrupts`` on the netlist    Verilator Pass   Seeds 1 to 5, 473 reserved cells,
                                                   latency 48 cycles, 20 ``irq`` checks
 Reset of 1 cycle from X          Icarus    Pass   Control outputs known and idle
-                                                  ``tx_data`` zero in all 1,009 cycles,
+                                                  ``tx_data`` zero in all 1,012 cycles,
                                                   three reads exact
 Reset of 8 cycles from X         Icarus    Pass   As for 1 cycle
-No reset                         Icarus    Pass   Control outputs X in all 1,099 cycles,
+No reset                         Icarus    Pass   Control outputs X in all 1,102 cycles,
                                                   as required of this run
 ================================ ========= ====== ==========================================
 

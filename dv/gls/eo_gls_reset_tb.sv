@@ -118,18 +118,22 @@ module eo_gls_reset_tb #(
   task automatic apb_read(input logic [15:0] address, input logic [31:0] expected,
                           input string name);
     int waited;
+
+    // Setup phase
     paddr   <= address;
     pwrite  <= 1'b0;
     psel    <= 1'b1;
     penable <= 1'b0;
     @(negedge clk);
+
+    // Access phase, completing at the rising edge after pready
     penable <= 1'b1;
     waited = 0;
-    do begin
-      @(posedge clk);
-      #1;
+    #1;
+    while (pready !== 1'b1 && waited < ACCESS_LIMIT) begin
+      @(negedge clk);
       waited++;
-    end while (pready !== 1'b1 && waited < ACCESS_LIMIT);
+    end
     if (pready !== 1'b1) begin
       $display("FAIL read of %s at 0x%04h: no pready within %0d cycles", name, address,
                ACCESS_LIMIT);
@@ -141,9 +145,10 @@ module eo_gls_reset_tb #(
     end else begin
       $display("read of %s at 0x%04h: 0x%08h", name, address, prdata);
     end
-    @(negedge clk);
+    @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
+    @(negedge clk);
   endtask
 
   // ==========================================================================
@@ -158,11 +163,11 @@ module eo_gls_reset_tb #(
 
   initial begin
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
-    cycle          = 0;
-    checking       = 0;
+    cycle      = 0;
+    checking   = 0;
     bad_cycles = 0;
-    reported       = 0;
-    errors         = 0;
+    reported   = 0;
+    errors     = 0;
 
     // Idle inputs, reset asserted from time zero
     rst_n    = (reset_cycles > 0) ? 1'b0 : 1'b1;

@@ -114,7 +114,7 @@ named in each row. Targets are the element's requirements.
 | Full-size element after synthesis | reported | 888,333 cells (126,556 flops), 8 calendar, 199 deskew and counter, and 8 demand RAM macros, before the credit scheduler and the present engine were added | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +868.9 ps, APB address to read data (no wire load), before the credit scheduler and the present engine were added | `make synth` |
 | Proof-size netlist, top-level cases | pass against the reference model's expectation files | `basic` and `interrupts` pass on the netlist from five random starting states (72 and 473 reserved cells, latency 48 cycles) | `make gls` |
-| Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,009 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
+| Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,478 of 1,484 lines, 7 points excluded with reasons), over 27 full-size and 2 proof-size cases and 44 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (688 of 693 arms), cover points 9 of 9 | `make coverage` |
