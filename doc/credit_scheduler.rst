@@ -13,8 +13,9 @@ Interface Specification. This document describes how the RTL meets it at
 ========================= =====================================================
 Module                    Contents
 ========================= =====================================================
-eo_credit_scheduler       Slot pipeline, free ports, credit pools, update
-                          delays, error events, transmit header fields
+eo_credit_scheduler       Slot pipeline, free ports, credit pools, grants in
+                          flight, update delays, error events, transmit header
+                          fields
 eo_sched_input            Request and grant counters of one input (one
                           instance per input), pair flags, grant in flight
 eo_sched_wavefront        Wrapped wavefront arbiter over four cycles
@@ -93,8 +94,9 @@ Refund                         refund pulse + 2
 CREDIT_INIT write, BE_RESET    write pulse + 3
 ============================== ===========================================
 
-CREDIT_POOL shows the value of a CREDIT_INIT write or BE_RESET from the
-cycle after the write, while the pool itself is loaded three cycles later.
+CREDIT_POOL shows the value of a CREDIT_INIT write from the cycle after the
+write, and after a BE_RESET the value the pool would load in that cycle,
+while the pool itself is loaded three cycles later.
 
 A pool takes, in one cycle, a CREDIT_INIT write or BE_RESET, then a credit
 step, then a refund, each clamped to CREDIT_INIT, and last the grants of the
@@ -102,12 +104,41 @@ slot whose row came eight cycles before. A request error and a credit
 overflow each queue in a two-bit counter per port, so two events in one
 cycle give two pulses.
 
-RING_EMPTY is low while an entry holds a grant, and from c + 2 of any slot
-with at least one requested pair until its entry is written. Such a slot
-always grants because the matching is maximal. This keeps a CREDIT_INIT or
-GRANT_LEAD write from passing ahead of grants that are not yet in the ring.
+5 Grants in Flight
+==================
 
-5 Checks
+Every output keeps a seven-bit count of its grants in flight, which never
+exceeds G + 8. The count rises with each grant applied to the pool and falls
+with each refund and each departure. The steps are listed in the following
+table, where T stands for T(t) of the slot whose ring entry the crossbar
+reads in T + 34.
+
+=========== ==================================================================
+Cycle       Step
+=========== ==================================================================
+T + 35      Ring entry returned, its grant vector held
+T + 43      Outputs refunded in this cycle removed from the held vector
+T + 48      Outputs still held and not refunded in this cycle depart
+T + 50      Departures lower the count, together with the refunds of T + 48
+=========== ==================================================================
+
+A refund in T + 43 always belongs to slot t, and one in T + 48 to the cell
+of slot t in its departure slot, because the crossbar refunds in cycle 3 of
+a slot and the transmit ports in cycle 0. Departures take the two-cycle
+delay of refunds, so the count matches the pool in every cycle. A BE_RESET
+loads the pool from a register that holds CREDIT_INIT less the next count,
+saturated at zero. It is computed one cycle ahead, so the subtraction stays
+off the pool path.
+
+RING_EMPTY is low from c + 2 of any slot with at least one requested pair
+until its grants are applied, while an entry holds a grant, in T + 35 when
+an entry with grants is returned, and for the 13 cycles after that, up to
+T + 48. Such a slot always grants because the matching is maximal. This keeps
+a CREDIT_INIT, GRANT_LEAD or FRAME_LOAD write from passing ahead of grants
+that are not yet in the ring, and a CREDIT_INIT write from landing before
+the last refund.
+
+6 Checks
 ========
 
 The bound checker eo_credit_scheduler_checker rebuilds the free ports from
@@ -115,5 +146,9 @@ the row and checks every matching against them, against the request matrix
 and against the pools loaded with it. It also checks that the matching is
 maximal and uses each output at most once, that pools stay within zero and
 CREDIT_INIT, that no ring entry is written while it holds grants, and the
-timing of the grant strobe. The same properties are written as immediate
-assertions for the proof build.
+timing of the grant strobe. For the grants in flight it checks the bound of
+G + 8, that a count never falls below zero, that no CREDIT_INIT write meets
+a grant in flight, that a BE_RESET leaves the pool and the count summing to
+CREDIT_INIT, and that every count is zero two cycles after RING_EMPTY is
+set. The same properties are written as immediate assertions for the proof
+build.

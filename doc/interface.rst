@@ -126,8 +126,9 @@ f x SLOTS + t modulo 2^16 x SLOTS. A position difference is taken in half
 range, so a difference below 2^15 x SLOTS is ahead and any other is behind.
 
 Software can load the frame counter through FRAME_LOAD while the element is
-disabled. The new frame number is in effect from the cycle after the access,
-and the cycle and slot counters are not disturbed.
+disabled and the grant ring is empty (section 10.3). The new frame number is
+in effect from the cycle after the access, and the cycle and slot counters
+are not disturbed.
 
 4.2 Receive window
 ------------------
@@ -267,8 +268,10 @@ The element holds two calendar banks of SLOTS rows. A row holds, per output,
 a five-bit input select and a reserved bit. Software sees a row as one byte
 per output (reserved in bit 7, select in bits 4:0, bits 6:5 read as zero).
 One bank is active and the other is the shadow. After ``rst_n`` no calendar is
-active, bank 0 is the shadow and every output sends idle cells until the
-first switchover.
+active and bank 0 is the shadow. A slot with no active calendar reserves no
+output, so until the first switchover an output sends idle cells in every
+slot except those in which it serves a best-effort grant (section 7.1). Best
+effort can therefore run before a calendar has been loaded.
 
 In slot t every output o whose entry in row t of the active bank is reserved
 forwards the cell of slot t from the selected input. Control slots are never
@@ -430,7 +433,10 @@ queued cells as grants arrive.
 Line card j reports in every good header with CV set its cumulative count of
 egress credits returned. The element adds the increase to pool[j], which never
 exceeds CREDIT_INIT[j]. An excess is clamped and raises the credit-error
-alarm, and a backward step is ignored and counted as a request error.
+alarm, and a backward step is ignored and counted as a request error. A line
+card never returns more credit than CREDIT_INIT[j] less the pool, and
+CREDIT_INIT is at most 32,767 (section 10.3), so every legal step is below
+2^15 and is never taken for a backward step.
 
 After ``rst_n`` and after a best-effort reset of port i, every request pair of
 input i and the credit counter of port i wait for a baseline. The first
@@ -445,11 +451,13 @@ it re-requests its queued cells.
 During timer slot t - G - 2 the credit scheduler processes slot t. An input
 or output is free in slot t when row t of the bank active in slot t does not
 reserve it, the slot is not a control slot, and the port is schedulable. A
-port is schedulable when CTRL.ENABLE, RX_EN and TX_EN are set and PORT_RESET
-is clear, because a grant leaves on the transmit side of its input and the
-credit returns on the receive side of its output. A pair (i, j) is requested
-when i and j are free, best effort is enabled, the pair has a baseline, the
-outstanding count of (i, j) is not zero and pool[j] is not zero.
+slot with no active calendar, which is every slot before the first
+switchover, reserves no port. A port is schedulable when CTRL.ENABLE, RX_EN
+and TX_EN are set and PORT_RESET is clear, because a grant leaves on the
+transmit side of its input and the credit returns on the receive side of its
+output. A pair (i, j) is requested when i and j are free, best effort is
+enabled, the pair has a baseline, the outstanding count of (i, j) is not zero
+and pool[j] is not zero.
 
 The scheduler computes a maximal matching of the requested pairs with a
 wrapped wavefront arbiter. Diagonal k holds the pairs (i, (i + k) mod PORTS).
@@ -478,16 +486,21 @@ which holds the grants of slot t and every update used for slot t + 1.
 
 GRANT_LEAD (G) ranges from 2 to 57. A ring entry is written G + 2 slots
 before its slot and read by the crossbar four slots after it, so a 64-entry
-ring never holds two slots in one entry. Writes of GRANT_LEAD are refused
-outside that range, while best effort is enabled, while the ring holds a
-grant, and while a switch is armed or draining. Clearing CTRL.BE_ENABLE stops
-new grants. STATUS.RING_EMPTY is clear while a ring entry holds a grant, and
-from cycle c(t) + 2 of a slot t with at least one requested pair until its
-entry is written, so a grant already decided also holds back the writes
-above. A ring entry is cleared when the crossbar reads it. RING_EMPTY is set
-at the latest 8 x G + 52 cycles after the cycle in which the clear takes
-effect, because the last slot granted can have its row taken in the cycle
-before, and its entry is read 8 x G + 52 cycles after that row.
+ring never holds two slots in one entry. A ring entry is cleared when the
+crossbar reads it. Writes of GRANT_LEAD are refused outside that range, while
+best effort is enabled, while RING_EMPTY is clear, and while a switch is
+armed or draining. Clearing CTRL.BE_ENABLE stops new grants.
+
+STATUS.RING_EMPTY is clear from cycle c(t) + 2 up to and including cycle
+T(t) + 48 of every slot t with at least one requested pair, and set in every
+other cycle. Such a slot always grants, because the matching is maximal, and
+by cycle T(t) + 48 each of its grants has been refunded or its cell has been
+sent (section 7.1). RING_EMPTY therefore holds back the writes it guards
+until every grant already decided has returned its credit or left the
+element. It is set at the latest 8 x G + 66 cycles after the cycle in which
+the clear of BE_ENABLE takes effect, because the last slot granted can have
+its row taken in the cycle before, and T(t) + 48 is 8 x G + 66 cycles after
+c(t).
 
 9.4 Update timing
 -----------------
@@ -582,7 +595,8 @@ Address       Name              Access Fields
 0180 + 4p     PORT_STATUS[p]    W1C    [0] SYNC (RO), [1] DELINEATION_LOSS,
                                        [2] SKEW_EARLY, [3] SKEW_LATE,
                                        [4] CREDIT_ERROR
-0200 + 4p     CREDIT_INIT[p]    RW     [15:0] pool size in cells, reset 0
+0200 + 4p     CREDIT_INIT[p]    RW     [15:0] pool size in cells, at most
+                                       32,767, reset 0
 0280 + 4p     CREDIT_POOL[p]    RO     [15:0] current pool
 1000 + 4n     DEMAND[n]         RW     [9:0] R[i][j], n = 32 i + j
 2000 + 64p    COUNTER[p][c]     RO     32-bit counter c of port p, at + 4c
@@ -617,14 +631,19 @@ SWITCH_CTRL.DISARM    ARMED is clear, or in the commit cycle
 SWITCH_CTRL.COMMIT    a switch is armed or draining, or the engine is busy
 SWITCH_CTRL           more than one bit set, or none
 GRANT_LEAD            see section 9.3
-FRAME_LOAD            CTRL.ENABLE set, or a switch is armed or draining
+FRAME_LOAD            CTRL.ENABLE set, RING_EMPTY clear, or a switch is armed
+                      or draining
 ENGINE_CTRL.START     the engine is busy, or a switch is armed or draining
 ENGINE_CTRL.ABORT     never (no effect while idle)
 DEMAND (also reads)   the engine is busy
-CREDIT_INIT           CTRL.BE_ENABLE set, or the ring holds a grant
+CREDIT_INIT           CTRL.BE_ENABLE set, RING_EMPTY clear, or bits 15:0 of the
+                      value above 32,767
 ===================== ==========================================================
 
-A write of CREDIT_INIT[p] also sets pool[p] to the new value.
+A write of CREDIT_INIT[p] also sets pool[p] to the new value. Software must
+wait until CREDIT_POOL[p] equals CREDIT_INIT[p] before it writes, because the
+credit of a cell already sent that comes back after the write is added to
+the new pool, which is then clamped and raises CREDIT_ERROR.
 
 10.4 Requests on one resource
 -----------------------------
@@ -721,6 +740,23 @@ boundary. Beats presented to it are ignored. A cell of the port whose tag was
 read before the reset is still forwarded whole. Other ports see no change.
 The port is excluded from best-effort scheduling while the reset is held.
 
-A best-effort reset (BE_RESET written 1) sets pool[p] to CREDIT_INIT[p] and
+A best-effort reset (BE_RESET written 1) of port p that takes effect in cycle
+e sets pool[p] to CREDIT_INIT[p] less the grants to output p in flight in
+cycle e, or to 0 when there are more of them than CREDIT_INIT[p]. It also
 puts every request pair of input p and the credit counter of port p back to
 waiting for a baseline, as in section 9.1. It has no other effect.
+
+A grant of slot t to output p is in flight from the application of the
+grants of slot t in cycle c(t + 1) (section 9.4) up to and including the
+cycle in which its refund takes effect, or cycle T(t) + 48 when its cell is
+sent. A reset used for slot t + 1 is applied before the grants of slot t, so
+it does not count them and they are then taken from the loaded pool. A reset
+used for slot t + 2 or later counts them. A refund that takes effect in
+cycle e is counted as in flight and then added to the loaded pool, in the
+order of section 9.4. At most G + 8 grants to one output are in flight.
+
+The credits of cells that left port p before cycle e are forgiven. The line
+card must therefore have discarded those cells, as it does when it is itself
+reset, or have returned their credits before the first credit count that the
+element takes after the reset, which becomes the new baseline. Otherwise
+their credits raise the pool above CREDIT_INIT[p] and CREDIT_ERROR follows.

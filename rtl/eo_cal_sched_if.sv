@@ -3,6 +3,8 @@
 // ----------------------------------------------------------------------------
 // row_valid pulses in cycle 6 of timer slot t - GRANT_LEAD - 3 with row t of
 // the bank that will be active in slot t. control marks a control slot.
+// reserved is already cleared for control slots and for slots with no active
+// calendar, so before the first switchover every port is free.
 
 interface eo_cal_sched_if #(
     parameter int PORTS = eo_pkg::NUM_PORTS
