@@ -42,6 +42,14 @@ module eo_credit_scheduler #(
   localparam int REFUND_DELAY = 2;
   localparam int WRITE_DELAY = 3;
 
+  // Cycles after the crossbar's ring read in T + 34
+  localparam int RETURN_STAGE = 1;
+  localparam int UNUSED_STAGE = 9;
+  localparam int DEPART_STAGE = 14;
+
+  // Grants in flight per output, at most GRANT_LEAD_MAX + 8
+  localparam int FLIGHT_W = LEAD_W + 1;
+
   if ((1 << INDEX_W) != PORTS || PORTS < 4 || SLOTS % PORTS != 0 ||
       (1 << ROW_ADDR_W) != SLOTS || SLOTS % CONTROL != 0) begin : g_bad_size
     $error("eo_credit_scheduler: PORTS and SLOTS must be powers of two, PORTS >= 4");
@@ -155,16 +163,16 @@ module eo_credit_scheduler #(
   // Each input walks a refresh pointer over its outputs, one step for every
   // slot that does not grant it, so a busy input still refreshes every pair.
 
-  logic [  PORTS-1:0]             slot_grant_q;
-  logic [  PORTS-1:0][PORT_W-1:0] slot_port_q;
-  logic [  PORTS-1:0]             output_grant_q;
-  logic [  PORTS-1:0][PORT_W-1:0] output_select_q;
-  logic [ RING_W-1:0]             hold_ring_index_q;
-  logic [ LEAD_W-1:0]             hold_lead_q;
-  logic [  PORTS-1:0][INDEX_W-1:0] refresh_pointer_q;
-  logic [  PORTS-1:0][INDEX_W-1:0] hold_refresh_port_q;
-  logic [  PORTS-1:0]             output_grant;
-  logic [  PORTS-1:0][PORT_W-1:0] output_select;
+  logic [ PORTS-1:0]              slot_grant_q;
+  logic [ PORTS-1:0][ PORT_W-1:0] slot_port_q;
+  logic [ PORTS-1:0]              output_grant_q;
+  logic [ PORTS-1:0][ PORT_W-1:0] output_select_q;
+  logic [RING_W-1:0]              hold_ring_index_q;
+  logic [LEAD_W-1:0]              hold_lead_q;
+  logic [ PORTS-1:0][INDEX_W-1:0] refresh_pointer_q;
+  logic [ PORTS-1:0][INDEX_W-1:0] hold_refresh_port_q;
+  logic [ PORTS-1:0]              output_grant;
+  logic [ PORTS-1:0][ PORT_W-1:0] output_select;
 
   always_comb begin
     output_grant  = '0;
@@ -197,10 +205,10 @@ module eo_credit_scheduler #(
 
   always_ff @(posedge clk) begin
     if (stage[HOLD_STAGE]) begin
-      slot_port_q         <= match_port;
-      output_select_q     <= output_select;
-      hold_ring_index_q   <= ring_index_q;
-      hold_lead_q         <= lead_q;
+      slot_port_q       <= match_port;
+      output_select_q   <= output_select;
+      hold_ring_index_q <= ring_index_q;
+      hold_lead_q       <= lead_q;
     end
   end
 
@@ -209,6 +217,7 @@ module eo_credit_scheduler #(
   // ==========================================================================
 
   logic ring_idle;
+  logic ring_read_hit;
 
   eo_sched_ring #(
       .PORTS(PORTS)
@@ -220,7 +229,8 @@ module eo_credit_scheduler #(
       .write_grant (output_grant_q),
       .write_select(output_select_q),
       .ring        (ring),
-      .empty       (ring_idle)
+      .empty       (ring_idle),
+      .read_hit    (ring_read_hit)
   );
 
   // A slot with any request will grant, because the matching is maximal, so
@@ -235,8 +245,6 @@ module eo_credit_scheduler #(
       };
     end
   end
-
-  assign ring_empty = ring_idle && grant_coming_q == '0;
 
   // ==========================================================================
   // Update delays
@@ -307,6 +315,75 @@ module eo_credit_scheduler #(
   end
 
   // ==========================================================================
+  // Grants in flight
+  // ==========================================================================
+  // Every grant of slot t ends with a refund in T + 43, or in T + 48 with a
+  // refund or the departure of its cell. The crossbar refunds only in cycle 3
+  // of a slot and the transmit ports only in cycle 0, so a refund in either
+  // cycle belongs to the entry read in T + 34. Departures take the refund
+  // delay, so the count and the pool move in the same cycle.
+
+  logic [  DEPART_STAGE:1]               read_stage_q;
+  logic [DEPART_STAGE-1:1]               entry_pending_q;
+  logic [       PORTS-1:0]               entry_grant_q;
+  logic [       PORTS-1:0]               unrefunded_q;
+  logic [       PORTS-1:0]               departure;
+  logic [  REFUND_DELAY:1][   PORTS-1:0] departure_q;
+  logic [       PORTS-1:0]               flight_lower;
+  logic [       PORTS-1:0]               pool_take;
+  logic [       PORTS-1:0][FLIGHT_W-1:0] in_flight_q;
+  logic [       PORTS-1:0][FLIGHT_W-1:0] in_flight_next;
+  logic [       PORTS-1:0][ COUNT_W-1:0] reset_pool_q;
+
+  assign pool_take = output_grant_q & {PORTS{stage[APPLY_STAGE]}};
+  assign departure = unrefunded_q & ~ring.refund & {PORTS{read_stage_q[DEPART_STAGE]}};
+  assign flight_lower = refund | departure_q[REFUND_DELAY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_stage_q    <= '0;
+      entry_pending_q <= '0;
+      departure_q     <= '0;
+      in_flight_q     <= '0;
+    end else begin
+      read_stage_q    <= {read_stage_q[DEPART_STAGE-1:1], ring.read};
+      entry_pending_q <= {entry_pending_q[DEPART_STAGE-2:1], ring_read_hit};
+      departure_q     <= {departure_q[REFUND_DELAY-1:1], departure};
+      in_flight_q     <= in_flight_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_stage_q[RETURN_STAGE]) entry_grant_q <= ring.grant_valid;
+    if (read_stage_q[UNUSED_STAGE]) unrefunded_q <= entry_grant_q & ~ring.refund;
+  end
+
+  // A departure never meets a refund of the same output, so one step per
+  // cycle covers every case
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      in_flight_next[port] = in_flight_q[port];
+      if (pool_take[port] && !flight_lower[port]) begin
+        in_flight_next[port] = in_flight_q[port] + 1'b1;
+      end else if (!pool_take[port] && flight_lower[port] && in_flight_q[port] != '0) begin
+        in_flight_next[port] = in_flight_q[port] - 1'b1;
+      end
+    end
+  end
+
+  // Pool loaded by a BE_RESET, one cycle ahead to keep the subtraction off
+  // the pool path
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (COUNT_W'(in_flight_next[port]) > credit_init[port]) reset_pool_q[port] <= '0;
+      else reset_pool_q[port] <= credit_init[port] - COUNT_W'(in_flight_next[port]);
+    end
+  end
+
+  // Held from the first grant decided until the last one is refunded or sent
+  assign ring_empty = ring_idle && !ring_read_hit && entry_pending_q == '0 && grant_coming_q == '0;
+
+  // ==========================================================================
   // Credit pools
   // ==========================================================================
   // In one cycle a pool takes a CREDIT_INIT write or best-effort reset first,
@@ -325,9 +402,6 @@ module eo_credit_scheduler #(
   logic [PORTS-1:0]              credit_excess;
   logic [PORTS-1:0]              refund_excess;
   logic [PORTS-1:0]              credit_backward;
-  logic [PORTS-1:0]              pool_take;
-
-  assign pool_take = output_grant_q & {PORTS{stage[APPLY_STAGE]}};
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -345,7 +419,7 @@ module eo_credit_scheduler #(
       sum                    = '0;
 
       if (init_write[port]) pool = init_value;
-      else if (be_reset[port]) pool = credit_init[port];
+      else if (be_reset[port]) pool = reset_pool_q[port];
 
       if (credit_step[port]) begin
         if (credit_wait_next[port]) begin
@@ -404,7 +478,7 @@ module eo_credit_scheduler #(
       credit_pool[port] = pool_q[port];
       for (int step = WRITE_DELAY; step >= 1; step--) begin
         if (init_write_q[step][port]) credit_pool[port] = init_value_q[step];
-        else if (be_reset_q[step][port]) credit_pool[port] = credit_init[port];
+        else if (be_reset_q[step][port]) credit_pool[port] = reset_pool_q[port];
       end
     end
   end

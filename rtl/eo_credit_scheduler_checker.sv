@@ -3,7 +3,8 @@
 // ----------------------------------------------------------------------------
 
 module eo_credit_scheduler_checker #(
-    parameter int PORTS = eo_pkg::NUM_PORTS
+    parameter  int PORTS    = eo_pkg::NUM_PORTS,
+    localparam int FLIGHT_W = eo_pkg::LEAD_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +34,17 @@ module eo_credit_scheduler_checker #(
     input logic [PORTS-1:0]                      pool_take,
     input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0] credit_init,
     input logic                                  init_pending,
+    input logic [PORTS-1:0]                      init_write,
+    input logic [PORTS-1:0]                      be_reset,
+    input logic [PORTS-1:0][eo_pkg::COUNT_W-1:0] pool_next,
+
+    // Grants in flight
+    input logic [eo_pkg::LEAD_W-1:0]               grant_lead,
+    input logic                                    ring_empty,
+    input logic [         PORTS-1:0][FLIGHT_W-1:0] in_flight,
+    input logic [         PORTS-1:0][FLIGHT_W-1:0] in_flight_next,
+    input logic [         PORTS-1:0]               flight_lower,
+    input logic [         PORTS-1:0]               departure,
 
     // Grant ring
     input logic                      ring_write,
@@ -135,6 +147,33 @@ module eo_credit_scheduler_checker #(
     end
   end
 
+  // ==========================================================================
+  // Grants in flight
+  // ==========================================================================
+  // A BE_RESET leaves pool and count summing to CREDIT_INIT. A departure in
+  // the same cycle has already left the count, so it is added back.
+
+  logic [PORTS-1:0] flight_bounded;
+  logic [PORTS-1:0] reset_balanced;
+  logic [PORTS-1:0] reset_checked;
+  logic [      1:0] ring_empty_q;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      flight_bounded[port] = (FLIGHT_W + 1)'(in_flight[port]) <= (FLIGHT_W + 1)'(grant_lead) + 'd8;
+      reset_checked[port] = be_reset[port] && !init_write[port] &&
+          COUNT_W'(in_flight[port]) <= credit_init[port];
+      reset_balanced[port] = (COUNT_W + 1)'(pool_next[port]) +
+          (COUNT_W + 1)'(in_flight_next[port]) + (COUNT_W + 1)'(departure[port]) ==
+          (COUNT_W + 1)'(credit_init[port]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_empty_q <= '0;
+    else ring_empty_q <= {ring_empty_q[0], ring_empty};
+  end
+
 `ifndef FORMAL
 
   for (genvar input_index = 0; input_index < PORTS; input_index++) begin : g_input
@@ -176,7 +215,29 @@ module eo_credit_scheduler_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         pool_take[port] |-> pool_updated[port] != '0)
     else $error("pool %0d taken below zero", port);
+
+    a_flight_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) flight_bounded[port])
+    else $error("output %0d has %0d grants in flight", port, in_flight[port]);
+
+    a_flight_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flight_lower[port] |-> in_flight[port] != '0)
+    else $error("output %0d refunded or sent with no grant in flight", port);
+
+    a_reset_pool :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reset_checked[port] |-> reset_balanced[port])
+    else $error("BE_RESET of port %0d left pool and grants in flight apart", port);
   end
+
+  a_init_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) init_write != '0 |-> in_flight == '0)
+  else $error("CREDIT_INIT write with grants in flight");
+
+  a_flight_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_empty_q[1] |-> in_flight == '0)
+  else $error("grants in flight two cycles after RING_EMPTY");
 
 `endif
 
@@ -255,7 +316,12 @@ module eo_credit_scheduler_checker #(
       for (int port = 0; port < PORTS; port++) begin
         if (!init_pending) assert (pool[port] <= credit_init[port]);
         if (pool_take[port]) assert (pool_updated[port] != '0);
+        assert (flight_bounded[port]);
+        if (flight_lower[port]) assert (in_flight[port] != '0);
+        if (reset_checked[port]) assert (reset_balanced[port]);
       end
+      if (init_write != '0) assert (in_flight == '0);
+      if (ring_empty_q[1]) assert (in_flight == '0);
       if (ring_write && ring_write_grant != '0) assert (!occupied_q[ring_write_index]);
       if (!read_q) assert (ring_grant_valid == '0);
       if (strobe) assert ((field_grant & field_refresh) == '0);
@@ -292,6 +358,15 @@ bind eo_credit_scheduler eo_credit_scheduler_checker #(
     .pool_take       (pool_take),
     .credit_init     (credit_init),
     .init_pending    (init_pending),
+    .init_write      (init_write),
+    .be_reset        (be_reset),
+    .pool_next       (pool_next),
+    .grant_lead      (port_ctrl.grant_lead),
+    .ring_empty      (ring_empty),
+    .in_flight       (in_flight_q),
+    .in_flight_next  (in_flight_next),
+    .flight_lower    (flight_lower),
+    .departure       (departure_q[2]),
     .ring_write      (stage[7]),
     .ring_write_index(hold_ring_index_q),
     .ring_write_grant(output_grant_q),

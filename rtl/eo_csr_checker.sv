@@ -45,8 +45,13 @@ module eo_csr_checker #(
     input logic       engine_busy,
     input logic       frame_load,
     input logic       enable,
+    input logic       ring_empty,
     input logic       armed,
     input logic       draining,
+
+    // Credit pool sizes
+    input logic [          PORTS-1:0] credit_init_write,
+    input logic [eo_pkg::COUNT_W-1:0] credit_init_value,
 
     // Counters
     input logic [PORTS-1:0][COUNTERS-1:0]                counter_events,
@@ -179,7 +184,11 @@ module eo_csr_checker #(
 
   frame_load_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_load |-> !enable && !armed && !draining);
+      frame_load |-> !enable && ring_empty && !armed && !draining);
+
+  credit_init_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_init_write != '0 |-> 32'(credit_init_value) <= 32'(eo_pkg::CREDIT_INIT_MAX));
 
   // ==========================================================================
   // Counters
@@ -278,40 +287,43 @@ bind eo_csr eo_csr_checker #(
     .INTERRUPTS(INTERRUPTS),
     .PENDING_W ($clog2(PORTS) + 2)
 ) u_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .paddr          (paddr),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .pwdata         (pwdata),
-    .pstrb          (pstrb),
-    .prdata         (prdata),
-    .pready         (pready),
-    .pslverr        (pslverr),
-    .irq            (irq),
-    .int_status     (int_status),
-    .int_enable     (int_enable),
-    .ctrl_req       (ctrl_req),
-    .ctrl_ack       (calendar.ctrl_ack),
-    .ctrl_error     (calendar.ctrl_error),
-    .commit_inflight(commit_inflight_q),
-    .cal_req        (cal_req_q),
-    .cal_ack        (calendar.ack),
-    .cal_write      (cal_write_q),
-    .cal_active     (cal_active_q),
-    .cal_row        (cal_row_q),
-    .demand_req     (demand_req_q),
-    .demand_ack     (engine.ack),
-    .demand_write   (demand_write_q),
-    .demand_index   (demand_index_q),
-    .engine_start   (engine_start_q),
-    .engine_busy    (engine_busy),
-    .frame_load     (frame_load_q),
-    .enable         (enable_q),
-    .armed          (calendar.armed),
-    .draining       (calendar.draining),
-    .counter_events (counter_events),
-    .pending        (u_counters.pending_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .paddr            (paddr),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .pwdata           (pwdata),
+    .pstrb            (pstrb),
+    .prdata           (prdata),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .irq              (irq),
+    .int_status       (int_status),
+    .int_enable       (int_enable),
+    .ctrl_req         (ctrl_req),
+    .ctrl_ack         (calendar.ctrl_ack),
+    .ctrl_error       (calendar.ctrl_error),
+    .commit_inflight  (commit_inflight_q),
+    .cal_req          (cal_req_q),
+    .cal_ack          (calendar.ack),
+    .cal_write        (cal_write_q),
+    .cal_active       (cal_active_q),
+    .cal_row          (cal_row_q),
+    .demand_req       (demand_req_q),
+    .demand_ack       (engine.ack),
+    .demand_write     (demand_write_q),
+    .demand_index     (demand_index_q),
+    .engine_start     (engine_start_q),
+    .engine_busy      (engine_busy),
+    .frame_load       (frame_load_q),
+    .enable           (enable_q),
+    .ring_empty       (ring_empty),
+    .credit_init_write(credit_init_write_q),
+    .credit_init_value(credit_init_value_q),
+    .armed            (calendar.armed),
+    .draining         (calendar.draining),
+    .counter_events   (counter_events),
+    .pending          (u_counters.pending_q)
 );
 `endif

@@ -136,7 +136,7 @@ module eo_csr_decode #(
     end else if (hit_q.grant_lead) begin
       rule_refused = !lead_in_range || be_enable || !ring_empty || armed || draining;
     end else if (hit_q.frame_load) begin
-      rule_refused = enable || armed || draining;
+      rule_refused = enable || !ring_empty || armed || draining;
     end else if (hit_q.switch_frame) begin
       if (pwrite) access_kind = ACCESS_CTRL;
     end else if (hit_q.switch_ctrl) begin
@@ -158,7 +158,7 @@ module eo_csr_decode #(
     end else if (hit_q.counter) begin
       if (!pwrite) access_kind = ACCESS_COUNTER;
     end else if (hit_q.credit_init) begin
-      rule_refused = be_enable || !ring_empty;
+      rule_refused = be_enable || !ring_empty || pwdata[COUNT_W-1:0] > COUNT_W'(CREDIT_INIT_MAX);
     end else if (!(hit_q.ctrl || hit_q.int_status || hit_q.int_enable || hit_q.cal_data ||
                    hit_q.port_ctrl || hit_q.port_status)) begin
       mapped = 1'b0;

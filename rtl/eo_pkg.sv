@@ -24,6 +24,7 @@ package eo_pkg;
   localparam int GRANT_LEAD_MIN     = 2;
   localparam int GRANT_LEAD_MAX     = 57;
   localparam int GRANT_LEAD_RESET   = 16;
+  localparam int CREDIT_INIT_MAX    = 32767;
   localparam int DATA_SLOTS         = 1008;
   localparam int DEMAND_LINE_MAX    = 1008;
 

@@ -17,7 +17,8 @@ module eo_sched_ring #(
     // Crossbar side
     eo_ring_if.sched ring,
 
-    output logic empty
+    output logic empty,
+    output logic read_hit
 );
   import eo_pkg::*;
 
@@ -78,7 +79,8 @@ module eo_sched_ring #(
     end
   end
 
-  assign ring.grant_valid  = ram_data[ENTRY_W-1-:PORTS] & {PORTS{read_q && read_occupied_q}};
+  assign read_hit          = read_q && read_occupied_q;
+  assign ring.grant_valid  = ram_data[ENTRY_W-1-:PORTS] & {PORTS{read_hit}};
   assign ring.grant_select = ram_data[PORTS*PORT_W-1:0];
 
 endmodule
