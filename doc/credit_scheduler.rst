@@ -113,22 +113,26 @@ with each refund and each departure. The steps are listed in the following
 table, where T stands for T(t) of the slot whose ring entry the crossbar
 reads in T + 34.
 
-=========== ==================================================================
-Cycle       Step
-=========== ==================================================================
-T + 35      Ring entry returned, its grant vector held
-T + 43      Outputs refunded in this cycle removed from the held vector
-T + 48      Outputs still held and not refunded in this cycle depart
-T + 50      Departures lower the count, together with the refunds of T + 48
-=========== ==================================================================
+================= ============================================================
+Cycle             Step
+================= ============================================================
+T + 35            Ring entry returned, its grant vector held
+T + 36 to T + 48  A refund clears its output in the older held vector, or in
+                  the newer one when the older has no grant for that output
+T + 48            Outputs still held and not refunded in this cycle depart,
+                  and the vector is emptied
+n + 2             Count lowered for a refund matched or a departure in n
+================= ============================================================
 
-A refund in T + 43 always belongs to slot t, and one in T + 48 to the cell
-of slot t in its departure slot, because the crossbar refunds in cycle 3 of
-a slot and the transmit ports in cycle 0. Departures take the two-cycle
-delay of refunds, so the count matches the pool in every cycle. A BE_RESET
-loads the pool from a register that holds CREDIT_INIT less the next count,
-saturated at zero. It is computed one cycle ahead, so the subtraction stays
-off the pool path.
+Entries return every eight cycles and are held for 13, so two vectors are
+enough. The crossbar refunds in T + 43 and the transmit ports in T + 48, and
+both find their grant in the older vector. Matched refunds and departures
+take the two-cycle delay of refunds, so the count and the pool move in the
+same cycle. A BE_RESET loads the pool from a register that holds CREDIT_INIT
+less the next count, saturated at zero. It is computed one cycle ahead, so
+the subtraction stays off the pool path. The grants of a slot are taken with
+a floor of zero, because a reset between the request and the grant can empty
+a pool that an excess credit had raised.
 
 RING_EMPTY is low from c + 2 of any slot with at least one requested pair
 until its grants are applied, while an entry holds a grant, in T + 35 when
@@ -147,8 +151,8 @@ and against the pools loaded with it. It also checks that the matching is
 maximal and uses each output at most once, that pools stay within zero and
 CREDIT_INIT, that no ring entry is written while it holds grants, and the
 timing of the grant strobe. For the grants in flight it checks the bound of
-G + 8, that a count never falls below zero, that no CREDIT_INIT write meets
-a grant in flight, that a BE_RESET leaves the pool and the count summing to
-CREDIT_INIT, and that every count is zero two cycles after RING_EMPTY is
-set. The same properties are written as immediate assertions for the proof
+G + 8, that a count never falls below zero, that every refund finds a grant
+held for its output, that no CREDIT_INIT write meets a grant in flight, that
+a BE_RESET leaves the pool and the count summing to CREDIT_INIT, and that
+every count is zero two cycles after RING_EMPTY is set. The same properties are written as immediate assertions for the proof
 build.

@@ -753,7 +753,10 @@ sent. A reset used for slot t + 1 is applied before the grants of slot t, so
 it does not count them and they are then taken from the loaded pool. A reset
 used for slot t + 2 or later counts them. A refund that takes effect in
 cycle e is counted as in flight and then added to the loaded pool, in the
-order of section 9.4. At most G + 8 grants to one output are in flight.
+order of section 9.4. At most G + 8 grants to one output are in flight. A
+grant taken from an empty pool leaves it at 0. This happens only when a line
+card has returned more credit than it received, so that a reset loads less
+than the grants of slot t that follow it.
 
 The credits of cells that left port p before cycle e are forgiven. The line
 card must therefore have discarded those cells, as it does when it is itself

@@ -44,7 +44,6 @@ module eo_credit_scheduler #(
 
   // Cycles after the crossbar's ring read in T + 34
   localparam int RETURN_STAGE = 1;
-  localparam int UNUSED_STAGE = 9;
   localparam int DEPART_STAGE = 14;
 
   // Grants in flight per output, at most GRANT_LEAD_MAX + 8
@@ -317,55 +316,64 @@ module eo_credit_scheduler #(
   // ==========================================================================
   // Grants in flight
   // ==========================================================================
-  // Every grant of slot t ends with a refund in T + 43, or in T + 48 with a
-  // refund or the departure of its cell. The crossbar refunds only in cycle 3
-  // of a slot and the transmit ports only in cycle 0, so a refund in either
-  // cycle belongs to the entry read in T + 34. Departures take the refund
-  // delay, so the count and the pool move in the same cycle.
+  // The grants of an entry are held from its return in T + 35 until T + 48,
+  // when those not refunded depart. Entries come every eight cycles, so two
+  // are held at most. A refund clears its output in the older entry, or in
+  // the newer one when the older has no grant for it. Matched refunds and
+  // departures lower the count after the refund delay, so the count and the
+  // pool move in the same cycle.
 
   logic [  DEPART_STAGE:1]               read_stage_q;
   logic [DEPART_STAGE-1:1]               entry_pending_q;
-  logic [       PORTS-1:0]               entry_grant_q;
-  logic [       PORTS-1:0]               unrefunded_q;
+  logic [             1:0][   PORTS-1:0] held_q;
+  logic                                  newer_q;
+  logic [       PORTS-1:0]               refund_older;
+  logic [       PORTS-1:0]               refund_newer;
   logic [       PORTS-1:0]               departure;
-  logic [  REFUND_DELAY:1][   PORTS-1:0] departure_q;
+  logic [  REFUND_DELAY:1][   PORTS-1:0] resolved_q;
   logic [       PORTS-1:0]               flight_lower;
   logic [       PORTS-1:0]               pool_take;
   logic [       PORTS-1:0][FLIGHT_W-1:0] in_flight_q;
   logic [       PORTS-1:0][FLIGHT_W-1:0] in_flight_next;
   logic [       PORTS-1:0][ COUNT_W-1:0] reset_pool_q;
 
-  assign pool_take = output_grant_q & {PORTS{stage[APPLY_STAGE]}};
-  assign departure = unrefunded_q & ~ring.refund & {PORTS{read_stage_q[DEPART_STAGE]}};
-  assign flight_lower = refund | departure_q[REFUND_DELAY];
+  assign pool_take    = output_grant_q & {PORTS{stage[APPLY_STAGE]}};
+  assign refund_older = ring.refund & held_q[!newer_q];
+  assign refund_newer = ring.refund & ~held_q[!newer_q] & held_q[newer_q];
+  assign departure    = held_q[!newer_q] & ~ring.refund & {PORTS{read_stage_q[DEPART_STAGE]}};
+  assign flight_lower = resolved_q[REFUND_DELAY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_stage_q    <= '0;
       entry_pending_q <= '0;
-      departure_q     <= '0;
+      held_q          <= '0;
+      newer_q         <= 1'b0;
+      resolved_q      <= '0;
       in_flight_q     <= '0;
     end else begin
       read_stage_q    <= {read_stage_q[DEPART_STAGE-1:1], ring.read};
       entry_pending_q <= {entry_pending_q[DEPART_STAGE-2:1], ring_read_hit};
-      departure_q     <= {departure_q[REFUND_DELAY-1:1], departure};
+      resolved_q      <= {resolved_q[REFUND_DELAY-1:1], refund_older | refund_newer | departure};
       in_flight_q     <= in_flight_next;
+
+      // The older entry is empty when the next one returns
+      held_q[newer_q] <= held_q[newer_q] & ~refund_newer;
+      if (read_stage_q[DEPART_STAGE]) held_q[!newer_q] <= '0;
+      else held_q[!newer_q] <= held_q[!newer_q] & ~refund_older;
+      if (read_stage_q[RETURN_STAGE]) begin
+        held_q[!newer_q] <= ring.grant_valid;
+        newer_q          <= !newer_q;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_stage_q[RETURN_STAGE]) entry_grant_q <= ring.grant_valid;
-    if (read_stage_q[UNUSED_STAGE]) unrefunded_q <= entry_grant_q & ~ring.refund;
-  end
-
-  // A departure never meets a refund of the same output, so one step per
-  // cycle covers every case
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       in_flight_next[port] = in_flight_q[port];
       if (pool_take[port] && !flight_lower[port]) begin
         in_flight_next[port] = in_flight_q[port] + 1'b1;
-      end else if (!pool_take[port] && flight_lower[port] && in_flight_q[port] != '0) begin
+      end else if (!pool_take[port] && flight_lower[port]) begin
         in_flight_next[port] = in_flight_q[port] - 1'b1;
       end
     end
@@ -408,6 +416,7 @@ module eo_credit_scheduler #(
       logic [COUNT_W-1:0] pool;
       logic [COUNT_W-1:0] increase;
       logic [  COUNT_W:0] sum;
+      logic [  COUNT_W:0] taken;
 
       pool                   = pool_q[port];
       credit_base_next[port] = credit_base_q[port];
@@ -448,8 +457,12 @@ module eo_credit_scheduler #(
         end
       end
 
+      // A BE_RESET between the request and the grant can leave the pool empty
+      // when a line card has returned more credit than it received. The
+      // grant is then taken from zero without wrapping.
       pool_updated[port] = pool;
-      pool_next[port]    = pool - COUNT_W'(pool_take[port]);
+      taken              = {1'b0, pool} - (COUNT_W + 1)'(pool_take[port]);
+      pool_next[port]    = taken[COUNT_W] ? '0 : taken[COUNT_W-1:0];
     end
   end
 

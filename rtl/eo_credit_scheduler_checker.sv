@@ -44,7 +44,9 @@ module eo_credit_scheduler_checker #(
     input logic [         PORTS-1:0][FLIGHT_W-1:0] in_flight,
     input logic [         PORTS-1:0][FLIGHT_W-1:0] in_flight_next,
     input logic [         PORTS-1:0]               flight_lower,
-    input logic [         PORTS-1:0]               departure,
+    input logic [         PORTS-1:0]               refund,
+    input logic [         PORTS-1:0]               ring_refund,
+    input logic [               1:0][   PORTS-1:0] held,
 
     // Grant ring
     input logic                      ring_write,
@@ -151,12 +153,20 @@ module eo_credit_scheduler_checker #(
   // Grants in flight
   // ==========================================================================
   // A BE_RESET leaves pool and count summing to CREDIT_INIT. A departure in
-  // the same cycle has already left the count, so it is added back.
+  // the same cycle has already left the count, so it is added back. Every
+  // refund must find a grant held for its output.
 
   logic [PORTS-1:0] flight_bounded;
   logic [PORTS-1:0] reset_balanced;
   logic [PORTS-1:0] reset_checked;
   logic [      1:0] ring_empty_q;
+
+  // A BE_RESET after the request was formed may empty a pool that an excess
+  // credit had raised, and the grant is then taken from zero
+  localparam int GRANT_WINDOW = 7;
+
+  logic [GRANT_WINDOW-1:0][PORTS-1:0] reset_window_q;
+  logic [       PORTS-1:0]            reset_since_load;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -164,14 +174,27 @@ module eo_credit_scheduler_checker #(
       reset_checked[port] = be_reset[port] && !init_write[port] &&
           COUNT_W'(in_flight[port]) <= credit_init[port];
       reset_balanced[port] = (COUNT_W + 1)'(pool_next[port]) +
-          (COUNT_W + 1)'(in_flight_next[port]) + (COUNT_W + 1)'(departure[port]) ==
+          (COUNT_W + 1)'(in_flight_next[port]) +
+          (COUNT_W + 1)'(flight_lower[port] && !refund[port]) ==
           (COUNT_W + 1)'(credit_init[port]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) ring_empty_q <= '0;
-    else ring_empty_q <= {ring_empty_q[0], ring_empty};
+    if (!rst_n) begin
+      ring_empty_q   <= '0;
+      reset_window_q <= '0;
+    end else begin
+      ring_empty_q   <= {ring_empty_q[0], ring_empty};
+      reset_window_q <= {reset_window_q[GRANT_WINDOW-2:0], be_reset};
+    end
+  end
+
+  always_comb begin
+    reset_since_load = be_reset;
+    for (int step = 0; step < GRANT_WINDOW; step++) begin
+      reset_since_load = reset_since_load | reset_window_q[step];
+    end
   end
 
 `ifndef FORMAL
@@ -213,7 +236,7 @@ module eo_credit_scheduler_checker #(
 
     a_pool_positive :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pool_take[port] |-> pool_updated[port] != '0)
+        pool_take[port] && !reset_since_load[port] |-> pool_updated[port] != '0)
     else $error("pool %0d taken below zero", port);
 
     a_flight_bound :
@@ -230,6 +253,10 @@ module eo_credit_scheduler_checker #(
         reset_checked[port] |-> reset_balanced[port])
     else $error("BE_RESET of port %0d left pool and grants in flight apart", port);
   end
+
+  a_refund_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_refund & ~held[0] & ~held[1]) == '0)
+  else $error("refund with no grant held for its output");
 
   a_init_idle :
   assert property (@(posedge clk) disable iff (!rst_n) init_write != '0 |-> in_flight == '0)
@@ -315,11 +342,12 @@ module eo_credit_scheduler_checker #(
       end
       for (int port = 0; port < PORTS; port++) begin
         if (!init_pending) assert (pool[port] <= credit_init[port]);
-        if (pool_take[port]) assert (pool_updated[port] != '0);
+        if (pool_take[port] && !reset_since_load[port]) assert (pool_updated[port] != '0);
         assert (flight_bounded[port]);
         if (flight_lower[port]) assert (in_flight[port] != '0);
         if (reset_checked[port]) assert (reset_balanced[port]);
       end
+      assert ((ring_refund & ~held[0] & ~held[1]) == '0);
       if (init_write != '0) assert (in_flight == '0);
       if (ring_empty_q[1]) assert (in_flight == '0);
       if (ring_write && ring_write_grant != '0) assert (!occupied_q[ring_write_index]);
@@ -366,7 +394,9 @@ bind eo_credit_scheduler eo_credit_scheduler_checker #(
     .in_flight       (in_flight_q),
     .in_flight_next  (in_flight_next),
     .flight_lower    (flight_lower),
-    .departure       (departure_q[2]),
+    .refund          (refund),
+    .ring_refund     (ring.refund),
+    .held            (held_q),
     .ring_write      (stage[7]),
     .ring_write_index(hold_ring_index_q),
     .ring_write_grant(output_grant_q),
