@@ -763,3 +763,8 @@ card must therefore have discarded those cells, as it does when it is itself
 reset, or have returned their credits before the first credit count that the
 element takes after the reset, which becomes the new baseline. Otherwise
 their credits raise the pool above CREDIT_INIT[p] and CREDIT_ERROR follows.
+In the same way, a credit already in that first count for a cell of a grant
+counted in flight is part of the baseline and never reaches the pool, so
+output p keeps one credit fewer for each such cell until its next BE_RESET.
+This errs on the safe side and does not arise when the line card returns no
+credit between the reset and the header that carries the new baseline.

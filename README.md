@@ -160,15 +160,12 @@ the following table. No datapath unit appears among them.
 Each entry below is a missing feature, a missed target, an open review
 finding or a limit of the verification.
 
-- Five faults found by the review of the credit scheduler's specification
-  are open (RC-1 to RC-5 in `doc/design_review.rst`). A BE_RESET of an
-  output with grants in flight gives back their credit, so the egress can
-  receive more cells than its credit and CREDIT_ERROR follows. A
-  CREDIT_INIT above 32,767 can make a legal credit return after a receive
-  outage look like a backward step, after which the output is never
-  granted. RING_EMPTY rises up to 13 cycles before the refund of the last
-  grant. At the proof size a FRAME_LOAD moves the ring index of grants in
-  the ring. Best effort before the first switchover is not specified.
+- A BE_RESET keeps the credit of grants in flight (RC-1 in
+  `doc/design_review.rst`), but a credit that the line card returns for one
+  of their cells before the header carrying its new baseline is absorbed by
+  that baseline. The output then keeps one credit fewer for each such cell
+  until its next BE_RESET, as section 12 of the interface specification
+  states.
 - The full-size synthesis figures are of the element before the credit
   scheduler and the present schedule engine were added. The complete
   element has been synthesized at eight ports only (+811.8 ps).
