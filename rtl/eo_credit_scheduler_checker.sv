@@ -172,7 +172,8 @@ module eo_credit_scheduler_checker #(
     for (int port = 0; port < PORTS; port++) begin
       flight_bounded[port] = (FLIGHT_W + 1)'(in_flight[port]) <= (FLIGHT_W + 1)'(grant_lead) + 'd8;
       reset_checked[port] = be_reset[port] && !init_write[port] &&
-          COUNT_W'(in_flight[port]) <= credit_init[port];
+          COUNT_W'(in_flight[port]) <= credit_init[port] &&
+          !(pool_take[port] && pool_updated[port] == '0);
       reset_balanced[port] = (COUNT_W + 1)'(pool_next[port]) +
           (COUNT_W + 1)'(in_flight_next[port]) +
           (COUNT_W + 1)'(flight_lower[port] && !refund[port]) ==
