@@ -99,22 +99,23 @@ RE-5  Abort did not say that the permutation FIFO is       Low      An abort emp
 SY-1  Deskew read address decoded once from the shared     High     Every group of four ports keeps its own timer  ``make synth`` (+868.9 ps at
       frame timer drives 192 macros, -5,599 ps at full              copy, and RAM pins and wide-bank strobes are   full size before placement)
       size before placement                                         registered one cycle ahead
-RC-1  A BE_RESET of an output with grants in flight sets   Medium   BE_RESET loads CREDIT_INIT less the grants to  ``be_reset_in_flight``
-      its pool to CREDIT_INIT, so those cells and new               the output in flight (at most G + 8, from the
-      grants exceed the egress credit and CREDIT_ERROR              pool decrement to the refund or T(t) + 48).
-      follows                                                       The credits of cells already sent are forgiven
-RC-2  CREDIT_INIT above 32,767 lets a legal credit return  Medium   CREDIT_INIT writes above 32,767 are refused,   ``be_credit_outage``
-      after a receive outage look like a backward step,             so every legal credit step is below 2^15
-      and the output is never granted again
-RC-3  RING_EMPTY rises 9 to 13 cycles before the refund of Low      RING_EMPTY stays clear up to T(t) + 48 of the  ``be_ring_empty``
-      the last grant, so a CREDIT_INIT write accepted in            last slot with a grant (bound 8 x G + 66), and
-      between ends in a false CREDIT_ERROR                          software waits for CREDIT_POOL to equal
-                                                                    CREDIT_INIT before it writes
-RC-4  At the proof size a FRAME_LOAD moves the ring index  Low      FRAME_LOAD is refused while RING_EMPTY is      ``be_frame_load``
-      of grants already in the ring                                 clear
-RC-5  Best effort before the first switchover is not       Low      A slot with no active calendar reserves no     ``be_before_switch``
-      specified (no active bank names the free ports)               port, as on the crossbar side, so best effort
-                                                                    runs before a calendar is loaded, as a
-                                                                    packet-only bring-up needs (the RTL already
+RC-1  A BE_RESET of an output with grants in flight sets   Medium   BE_RESET loads CREDIT_INIT less the grants to  ``be_reset_in_flight``,
+      its pool to CREDIT_INIT, so those cells and new               the output in flight (at most G + 8, from the  ``make sched-test``
+      grants exceed the egress credit and CREDIT_ERROR              pool decrement to the refund or T(t) + 48).    (``flight_1``,
+      follows                                                       The credits of cells already sent are forgiven ``proof_flight_1``)
+RC-2  CREDIT_INIT above 32,767 lets a legal credit return  Medium   CREDIT_INIT writes above 32,767 are refused,   ``be_credit_outage``,
+      after a receive outage look like a backward step,             so every legal credit step is below 2^15       ``make sched-test``
+      and the output is never granted again                                                                        (``proof_outage_1``)
+RC-3  RING_EMPTY rises 9 to 13 cycles before the refund of Low      RING_EMPTY stays clear up to T(t) + 48 of the  ``be_ring_empty``,
+      the last grant, so a CREDIT_INIT write accepted in            last slot with a grant (bound 8 x G + 66), and ``make sched-test``
+      between ends in a false CREDIT_ERROR                          software waits for CREDIT_POOL to equal        (``ring_edge_1``,
+                                                                    CREDIT_INIT before it writes                   ``proof_ring_edge_1``)
+RC-4  At the proof size a FRAME_LOAD moves the ring index  Low      FRAME_LOAD is refused while RING_EMPTY is      ``be_frame_load``,
+      of grants already in the ring                                 clear                                          ``make sched-test``
+                                                                                                                   (``proof_frame_load_1``)
+RC-5  Best effort before the first switchover is not       Low      A slot with no active calendar reserves no     ``be_before_switch``,
+      specified (no active bank names the free ports)               port, as on the crossbar side, so best effort  ``make sched-test``
+                                                                    runs before a calendar is loaded, as a         (``no_calendar_1``,
+                                                                    packet-only bring-up needs (the RTL already    ``proof_no_calendar_1``)
                                                                     did so)
 ===== ==================================================== ======== ============================================== ===============================
