@@ -42,6 +42,13 @@ module eo_credit_scheduler #(
   localparam int REFUND_DELAY = 2;
   localparam int WRITE_DELAY = 3;
 
+  // Cycles after the crossbar's ring read in T + 34
+  localparam int RETURN_STAGE = 1;
+  localparam int DEPART_STAGE = 14;
+
+  // Grants in flight per output, at most GRANT_LEAD_MAX + 8
+  localparam int FLIGHT_W = LEAD_W + 1;
+
   if ((1 << INDEX_W) != PORTS || PORTS < 4 || SLOTS % PORTS != 0 ||
       (1 << ROW_ADDR_W) != SLOTS || SLOTS % CONTROL != 0) begin : g_bad_size
     $error("eo_credit_scheduler: PORTS and SLOTS must be powers of two, PORTS >= 4");
@@ -155,16 +162,16 @@ module eo_credit_scheduler #(
   // Each input walks a refresh pointer over its outputs, one step for every
   // slot that does not grant it, so a busy input still refreshes every pair.
 
-  logic [  PORTS-1:0]             slot_grant_q;
-  logic [  PORTS-1:0][PORT_W-1:0] slot_port_q;
-  logic [  PORTS-1:0]             output_grant_q;
-  logic [  PORTS-1:0][PORT_W-1:0] output_select_q;
-  logic [ RING_W-1:0]             hold_ring_index_q;
-  logic [ LEAD_W-1:0]             hold_lead_q;
-  logic [  PORTS-1:0][INDEX_W-1:0] refresh_pointer_q;
-  logic [  PORTS-1:0][INDEX_W-1:0] hold_refresh_port_q;
-  logic [  PORTS-1:0]             output_grant;
-  logic [  PORTS-1:0][PORT_W-1:0] output_select;
+  logic [ PORTS-1:0]              slot_grant_q;
+  logic [ PORTS-1:0][ PORT_W-1:0] slot_port_q;
+  logic [ PORTS-1:0]              output_grant_q;
+  logic [ PORTS-1:0][ PORT_W-1:0] output_select_q;
+  logic [RING_W-1:0]              hold_ring_index_q;
+  logic [LEAD_W-1:0]              hold_lead_q;
+  logic [ PORTS-1:0][INDEX_W-1:0] refresh_pointer_q;
+  logic [ PORTS-1:0][INDEX_W-1:0] hold_refresh_port_q;
+  logic [ PORTS-1:0]              output_grant;
+  logic [ PORTS-1:0][ PORT_W-1:0] output_select;
 
   always_comb begin
     output_grant  = '0;
@@ -197,10 +204,10 @@ module eo_credit_scheduler #(
 
   always_ff @(posedge clk) begin
     if (stage[HOLD_STAGE]) begin
-      slot_port_q         <= match_port;
-      output_select_q     <= output_select;
-      hold_ring_index_q   <= ring_index_q;
-      hold_lead_q         <= lead_q;
+      slot_port_q       <= match_port;
+      output_select_q   <= output_select;
+      hold_ring_index_q <= ring_index_q;
+      hold_lead_q       <= lead_q;
     end
   end
 
@@ -209,6 +216,7 @@ module eo_credit_scheduler #(
   // ==========================================================================
 
   logic ring_idle;
+  logic ring_read_hit;
 
   eo_sched_ring #(
       .PORTS(PORTS)
@@ -220,7 +228,8 @@ module eo_credit_scheduler #(
       .write_grant (output_grant_q),
       .write_select(output_select_q),
       .ring        (ring),
-      .empty       (ring_idle)
+      .empty       (ring_idle),
+      .read_hit    (ring_read_hit)
   );
 
   // A slot with any request will grant, because the matching is maximal, so
@@ -235,8 +244,6 @@ module eo_credit_scheduler #(
       };
     end
   end
-
-  assign ring_empty = ring_idle && grant_coming_q == '0;
 
   // ==========================================================================
   // Update delays
@@ -307,6 +314,84 @@ module eo_credit_scheduler #(
   end
 
   // ==========================================================================
+  // Grants in flight
+  // ==========================================================================
+  // The grants of an entry are held from its return in T + 35 until T + 48,
+  // when those not refunded depart. Entries come every eight cycles, so two
+  // are held at most. A refund clears its output in the older entry, or in
+  // the newer one when the older has no grant for it. Matched refunds and
+  // departures lower the count after the refund delay, so the count and the
+  // pool move in the same cycle.
+
+  logic [  DEPART_STAGE:1]               read_stage_q;
+  logic [DEPART_STAGE-1:1]               entry_pending_q;
+  logic [             1:0][   PORTS-1:0] held_q;
+  logic                                  newer_q;
+  logic [       PORTS-1:0]               refund_older;
+  logic [       PORTS-1:0]               refund_newer;
+  logic [       PORTS-1:0]               departure;
+  logic [  REFUND_DELAY:1][   PORTS-1:0] resolved_q;
+  logic [       PORTS-1:0]               flight_lower;
+  logic [       PORTS-1:0]               pool_take;
+  logic [       PORTS-1:0][FLIGHT_W-1:0] in_flight_q;
+  logic [       PORTS-1:0][FLIGHT_W-1:0] in_flight_next;
+  logic [       PORTS-1:0][ COUNT_W-1:0] reset_pool_q;
+
+  assign pool_take    = output_grant_q & {PORTS{stage[APPLY_STAGE]}};
+  assign refund_older = ring.refund & held_q[!newer_q];
+  assign refund_newer = ring.refund & ~held_q[!newer_q] & held_q[newer_q];
+  assign departure    = held_q[!newer_q] & ~ring.refund & {PORTS{read_stage_q[DEPART_STAGE]}};
+  assign flight_lower = resolved_q[REFUND_DELAY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_stage_q    <= '0;
+      entry_pending_q <= '0;
+      held_q          <= '0;
+      newer_q         <= 1'b0;
+      resolved_q      <= '0;
+      in_flight_q     <= '0;
+    end else begin
+      read_stage_q    <= {read_stage_q[DEPART_STAGE-1:1], ring.read};
+      entry_pending_q <= {entry_pending_q[DEPART_STAGE-2:1], ring_read_hit};
+      resolved_q      <= {resolved_q[REFUND_DELAY-1:1], refund_older | refund_newer | departure};
+      in_flight_q     <= in_flight_next;
+
+      // The older entry is empty when the next one returns
+      held_q[newer_q] <= held_q[newer_q] & ~refund_newer;
+      if (read_stage_q[DEPART_STAGE]) held_q[!newer_q] <= '0;
+      else held_q[!newer_q] <= held_q[!newer_q] & ~refund_older;
+      if (read_stage_q[RETURN_STAGE]) begin
+        held_q[!newer_q] <= ring.grant_valid;
+        newer_q          <= !newer_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      in_flight_next[port] = in_flight_q[port];
+      if (pool_take[port] && !flight_lower[port]) begin
+        in_flight_next[port] = in_flight_q[port] + 1'b1;
+      end else if (!pool_take[port] && flight_lower[port]) begin
+        in_flight_next[port] = in_flight_q[port] - 1'b1;
+      end
+    end
+  end
+
+  // Pool loaded by a BE_RESET, one cycle ahead to keep the subtraction off
+  // the pool path
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (COUNT_W'(in_flight_next[port]) > credit_init[port]) reset_pool_q[port] <= '0;
+      else reset_pool_q[port] <= credit_init[port] - COUNT_W'(in_flight_next[port]);
+    end
+  end
+
+  // Held from the first grant decided until the last one is refunded or sent
+  assign ring_empty = ring_idle && !ring_read_hit && entry_pending_q == '0 && grant_coming_q == '0;
+
+  // ==========================================================================
   // Credit pools
   // ==========================================================================
   // In one cycle a pool takes a CREDIT_INIT write or best-effort reset first,
@@ -325,15 +410,13 @@ module eo_credit_scheduler #(
   logic [PORTS-1:0]              credit_excess;
   logic [PORTS-1:0]              refund_excess;
   logic [PORTS-1:0]              credit_backward;
-  logic [PORTS-1:0]              pool_take;
-
-  assign pool_take = output_grant_q & {PORTS{stage[APPLY_STAGE]}};
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       logic [COUNT_W-1:0] pool;
       logic [COUNT_W-1:0] increase;
       logic [  COUNT_W:0] sum;
+      logic [  COUNT_W:0] taken;
 
       pool                   = pool_q[port];
       credit_base_next[port] = credit_base_q[port];
@@ -345,7 +428,7 @@ module eo_credit_scheduler #(
       sum                    = '0;
 
       if (init_write[port]) pool = init_value;
-      else if (be_reset[port]) pool = credit_init[port];
+      else if (be_reset[port]) pool = reset_pool_q[port];
 
       if (credit_step[port]) begin
         if (credit_wait_next[port]) begin
@@ -374,8 +457,12 @@ module eo_credit_scheduler #(
         end
       end
 
+      // A BE_RESET between the request and the grant can leave the pool empty
+      // when a line card has returned more credit than it received. The
+      // grant is then taken from zero without wrapping.
       pool_updated[port] = pool;
-      pool_next[port]    = pool - COUNT_W'(pool_take[port]);
+      taken              = {1'b0, pool} - (COUNT_W + 1)'(pool_take[port]);
+      pool_next[port]    = taken[COUNT_W] ? '0 : taken[COUNT_W-1:0];
     end
   end
 
@@ -404,7 +491,7 @@ module eo_credit_scheduler #(
       credit_pool[port] = pool_q[port];
       for (int step = WRITE_DELAY; step >= 1; step--) begin
         if (init_write_q[step][port]) credit_pool[port] = init_value_q[step];
-        else if (be_reset_q[step][port]) credit_pool[port] = credit_init[port];
+        else if (be_reset_q[step][port]) credit_pool[port] = reset_pool_q[port];
       end
     end
   end
