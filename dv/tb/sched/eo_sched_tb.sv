@@ -142,10 +142,11 @@ module eo_sched_tb #(
   int  be_reset_rate    = 0;
   int  credit_delay_max = 200;
   bit  random_timing    = 0;
-  bit  refund_jitter    = 0;
   bit  traffic_on       = 0;
   bit  headers_on       = 1;
   bit  backlog_all      = 0;
+  longint absent_through = -1;
+  longint tx_off_slot    = -1;
 
   // One forced header from the scenario
   bit               forced_valid;
@@ -198,9 +199,26 @@ module eo_sched_tb #(
   longint           card_last_header[PORTS];
   int unsigned      card_last_cv[PORTS];
   int               card_off_slots[PORTS];
-  longint           credit_due[PORTS][$];
   longint           refund_due[PORTS][$];
   longint           pool_activity[PORTS];
+
+  // Cells toward an output: forwarded and waiting for their departure slot,
+  // then sent and waiting for the egress line card to return the credit
+  typedef struct {
+    longint depart;
+    longint due;
+  } egress_cell_t;
+  egress_cell_t     departing[PORTS][$];
+  egress_cell_t     credit_due[PORTS][$];
+  bit               credit_hold[PORTS];
+  bit               link_down[PORTS];
+
+  // Cells granted toward each output and not yet refunded, discarded or
+  // credited by the egress. A port is not judged while a fault or a write
+  // against the rules of section 10.3 leaves its count unrelated to the pool.
+  int               owed[PORTS];
+  bit               owed_taint[PORTS];
+  int               owed_peak[PORTS];
 
   // Expectations, indexed by absolute slot modulo HISTORY with a tag
   longint           departure_tag[HISTORY];
@@ -215,10 +233,9 @@ module eo_sched_tb #(
   bit               sent_cell[HISTORY][PORTS];
 
   typedef struct {
-    longint write_start;
-    longint write_end;
-    longint clear_start;
-    longint clear_end;
+    longint slot_index;
+    longint first;
+    longint last;
   } occupancy_t;
   occupancy_t       occupancy[$];
 
@@ -241,10 +258,14 @@ module eo_sched_tb #(
   longint           refund_total;
   longint           request_errors;
   longint           credit_errors;
+  int               request_error_count[PORTS];
+  int               credit_error_count[PORTS];
   longint           free_pairs_offered;
   longint           slots_taken;
   longint           resets_done;
   longint           resets_released;
+  longint           frame_loads;
+  longint           flight_resets;
 
   function automatic int pair(int input_port, int output_port);
     return input_port * PORTS + output_port;
@@ -257,8 +278,10 @@ module eo_sched_tb #(
   // ==========================================================================
   // Calendar
   // ==========================================================================
-  // Kinds 1 to 3 reserve a set of ports whose selects permute the set, so
-  // the reserved inputs are the reserved outputs. Kind 4 does not.
+  // Kind 0 is a slot with no active calendar, which reserves nothing and
+  // leaves whatever selects the bank held. Kinds 1 to 3 reserve a set of
+  // ports whose selects permute the set, so the reserved inputs are the
+  // reserved outputs. Kind 4 does not.
 
   function automatic void make_calendar(int kind);
     int order[PORTS];
@@ -302,7 +325,7 @@ module eo_sched_tb #(
       end
       members.shuffle();
       for (int port = 0; port < PORTS; port++) begin
-        calendar_select[slot][port] = port;
+        calendar_select[slot][port] = kind == 0 ? int'(rng.below(32)) : port;
         if (calendar[slot][port]) calendar_select[slot][port] = members.pop_front();
       end
     end
@@ -586,11 +609,13 @@ module eo_sched_tb #(
     end
 
     for (int input_port = 0; input_port < PORTS; input_port++) begin
-      if (unit_output[input_port] >= 0)
+      if (unit_output[input_port] >= 0) begin
         pair_grants[pair(input_port, unit_output[input_port])]++;
+        owed[unit_output[input_port]]++;
+      end
     end
     shadow.set_match(unit_output);
-    shadow.hold_grants();
+    shadow.hold_grants(info.slot_index);
   endfunction
 
   // ==========================================================================
@@ -673,7 +698,6 @@ module eo_sched_tb #(
     int     expected;
     int     input_port;
     bit     present;
-    longint refund_at;
 
     if (grant_slot < 0) return;
     ring_checks++;
@@ -690,42 +714,41 @@ module eo_sched_tb #(
       input_port = int'(ring_bus.grant_select[output_port]);
       present    = input_port < PORTS && sent_tag[entry] == grant_slot &&
                    sent_cell[entry][input_port] && tx_on[output_port] && rx_on[input_port] &&
-                   !rng.chance(absent_rate);
+                   !rng.chance(absent_rate) && grant_slot > absent_through;
       if (present) begin
-        credit_due[output_port].push_back(now + 13 + longint'(rng.below(credit_delay_max + 1)));
+        departing[output_port].push_back('{depart: grant_slot * 8 + 48, due: 0});
+        reference.set_release(grant_slot, output_port, grant_slot * 8 + 48);
+        shadow.set_release(grant_slot, output_port, grant_slot * 8 + 48);
       end else begin
-        refund_at = refund_jitter ? now + 1 + longint'(rng.below(16)) : now + 6;
-        if (refund_due[output_port].size() > 0 &&
-            refund_due[output_port][refund_due[output_port].size()-1] >= refund_at)
-          refund_at = refund_due[output_port][refund_due[output_port].size()-1] + 1;
-        refund_due[output_port].push_back(refund_at);
+        refund_due[output_port].push_back(grant_slot * 8 + 43);
+        reference.set_release(grant_slot, output_port, grant_slot * 8 + 43);
+        shadow.set_release(grant_slot, output_port, grant_slot * 8 + 43);
       end
     end
   endfunction
 
-  // Outside the write and clear windows of every entry holding a grant,
-  // RING_EMPTY must match the model exactly
+  // RING_EMPTY is clear exactly from c(t) + 2 to T(t) + 48 of every slot with
+  // a requested pair
   function automatic void check_ring_empty();
-    bit must_empty = 1;
-    bit must_hold  = 0;
-    while (occupancy.size() > 0 && occupancy[0].clear_end < now) void'(occupancy.pop_front());
+    bit held = 0;
+    while (occupancy.size() > 0 && occupancy[0].last < now) void'(occupancy.pop_front());
     foreach (occupancy[k]) begin
-      if (now >= occupancy[k].write_start && now <= occupancy[k].clear_end) must_empty = 0;
-      if (now > occupancy[k].write_end && now < occupancy[k].clear_start) must_hold = 1;
+      if (now >= occupancy[k].first && now <= occupancy[k].last) held = 1;
     end
-    if (must_empty && !ring_empty)
-      fail($sformatf("ring_empty low with no grant in the ring%s", ring_summary()));
-    if (must_hold && ring_empty) fail("ring_empty high with a grant in the ring");
-    if (!be_enable && be_off_cycle > reset_cycle && now >= be_off_cycle + 8 * lead + 52 &&
+    if (!held && !ring_empty)
+      fail($sformatf("ring_empty low outside every grant window%s", ring_summary()));
+    if (held && ring_empty)
+      fail($sformatf("ring_empty high inside a grant window%s", ring_summary()));
+    if (!be_enable && be_off_cycle > reset_cycle && now >= be_off_cycle + 8 * lead + 66 &&
         !ring_empty)
-      fail($sformatf("ring not empty %0d cycles after best effort was disabled", 8 * lead + 52));
+      fail($sformatf("ring not empty %0d cycles after best effort was disabled", 8 * lead + 66));
   endfunction
 
   function automatic string ring_summary();
     string text = "";
     foreach (occupancy[k])
-      text = {text, $sformatf(" [written %0d-%0d, cleared %0d-%0d]", occupancy[k].write_start,
-                              occupancy[k].write_end, occupancy[k].clear_start, occupancy[k].clear_end)};
+      text = {text, $sformatf(" [slot %0d, %0d to %0d]", occupancy[k].slot_index,
+                              occupancy[k].first, occupancy[k].last)};
     return text;
   endfunction
 
@@ -735,6 +758,13 @@ module eo_sched_tb #(
       value = int'(credit_pool[port]);
       if (value > init_level[port] && now > init_write_cycle[port] + INIT_SETTLE)
         fail($sformatf("pool %0d is %0d, above CREDIT_INIT %0d", port, value, init_level[port]));
+      if (owed[port] <= 0) owed_taint[port] = 0;
+      if (!owed_taint[port] && owed[port] > owed_peak[port]) owed_peak[port] = owed[port];
+      if (!owed_taint[port] && owed[port] > init_level[port]) begin
+        fail($sformatf("output %0d owes credit for %0d cells, above CREDIT_INIT %0d", port,
+                       owed[port], init_level[port]));
+        owed_taint[port] = 1;
+      end
       if (now - pool_activity[port] >= QUIET_CYCLES && !reference.pool_pending(port)) begin
         pool_checks++;
         if (value != reference.pool[port])
@@ -766,10 +796,12 @@ module eo_sched_tb #(
       if (event_bus.request_error[port]) begin
         seen_request[port].push_back(now);
         request_errors++;
+        request_error_count[port]++;
       end
       if (event_bus.credit_error[port]) begin
         seen_credit[port].push_back(now);
         credit_errors++;
+        credit_error_count[port]++;
       end
       match_pulses(0, port, 0);
       match_pulses(1, port, 0);
@@ -810,7 +842,7 @@ module eo_sched_tb #(
     row_bus.frame     = FRAME_W'(position / SLOTS);
     row_bus.slot      = SLOT_W'(info.slot);
     row_bus.control   = info.control;
-    row_bus.reserved  = PORTS'(info.reserved);
+    row_bus.reserved  = info.control ? '0 : PORTS'(info.reserved);
     for (int port = 0; port < PORTS; port++)
       row_bus.select[port] = PORT_W'(calendar_select[info.slot][port]);
 
@@ -829,7 +861,7 @@ module eo_sched_tb #(
     last_take_valid = 1;
 
     reference.match(info);
-    reference.hold_grants();
+    reference.hold_grants(info.slot_index);
     slots_taken++;
     for (int port = 0; port < PORTS; port++) begin
       if (reference.free_input[port]) free_pairs_offered++;
@@ -846,9 +878,8 @@ module eo_sched_tb #(
       end
     end
     if (any_grant)
-      occupancy.push_back('{write_start: now + 2, write_end: now + 11,
-                            clear_start: info.slot_index * 8 + 34,
-                            clear_end: info.slot_index * 8 + 35});
+      occupancy.push_back('{slot_index: info.slot_index, first: now + 2,
+                            last: info.slot_index * 8 + 48});
 
     departure = info.slot_index - lead;
     entry     = int'(departure % HISTORY);
@@ -907,6 +938,7 @@ module eo_sched_tb #(
         credit_value = wrap(longint'(reference.credit_base[port]) - rng.range(1, HALF_RANGE));
       end
       3: begin
+        owed_taint[port]  = 1;
         credit_on         = 1;
         card_credit[port] = wrap(longint'(card_credit[port]) + init_level[port] + 1 + rng.below(64));
         credit_value      = card_credit[port];
@@ -916,6 +948,7 @@ module eo_sched_tb #(
         request_on   = !forced_credit;
         credit_on    = forced_credit;
         if (forced_credit) begin
+          owed_taint[port] = 1;
           credit_value = forced_value;
           if (((forced_value - card_credit[port]) & COUNT_MASK) < HALF_RANGE)
             card_credit[port] = forced_value;
@@ -962,7 +995,7 @@ module eo_sched_tb #(
   function automatic void drive_headers();
     bit due;
     for (int port = 0; port < PORTS; port++) begin
-      if (!headers_on || !rx_on[port] || card_sync_wait[port] > 0) continue;
+      if (!headers_on || !rx_on[port] || link_down[port] || card_sync_wait[port] > 0) continue;
       if (random_timing)
         due = now - card_last_header[port] >= BEATS && rng.chance(header_rate);
       else
@@ -991,6 +1024,10 @@ module eo_sched_tb #(
     end
 
     // Enables change only in cycle 0, so T(d) - 5 and T(d) - 1 agree
+    if (now / 8 == tx_off_slot) begin
+      tx_off_slot = -1;
+      for (int port = 0; port < PORTS; port++) set_port(port, rx_on[port], 0);
+    end
     if (port_request_valid) begin
       port_request_valid = 0;
       for (int port = 0; port < PORTS; port++) set_port(port, rx_request[port], tx_request[port]);
@@ -1045,13 +1082,14 @@ module eo_sched_tb #(
       be_enable = be_request;
       ctrl_bus.be_enable = be_request;
     end
-    if (lead_request_valid) begin
+    if (lead_request_valid && ring_empty) begin
       lead_request_valid = 0;
       lead = lead_request;
       ctrl_bus.grant_lead = LEAD_W'(lead_request);
     end
-    if (init_port_queue.size() > 0 && set_allowed(init_port_queue[0])) begin
+    if (init_port_queue.size() > 0 && set_allowed(init_port_queue[0]) && ring_empty) begin
       port = init_port_queue.pop_front();
+      if (owed[port] > 0) owed_taint[port] = 1;
       credit_init_write[port] = 1'b1;
       credit_init_value       = COUNT_W'(init_value_queue[0]);
       level_port              = port;
@@ -1064,33 +1102,67 @@ module eo_sched_tb #(
     if (be_reset_queue.size() > 0 && set_allowed(be_reset_queue[0])) begin
       port = be_reset_queue.pop_front();
       ctrl_bus.be_reset[port] = 1'b1;
+      egress_reset(port);
       set_cycle[port]     = now;
       pool_activity[port] = now;
       post(EV_BE_RESET, port, 0, 0, 1);
     end
-    if (frame_request_valid) begin
+    if (frame_request_valid && ring_empty && rx_on == '0 && tx_on == '0) begin
       frame_request_valid = 0;
+      frame_loads++;
       frame_load  = 1'b1;
       frame_value = FRAME_W'(frame_request);
     end
   endfunction
 
+  // Refunds come in T(t) + 43 for an unused grant and in T(t) + 48 for a
+  // cell whose output is off in the cycle before its departure slot
+  // Cells that left port p before the BE_RESET takes effect in the next
+  // cycle are dropped by its line card, or their credits are returned at
+  // once, ahead of the first credit count after the reset
+  function automatic void egress_reset(int port);
+    int early = 0;
+    bit give_back = rng.chance(512);
+    foreach (credit_due[port][k]) begin
+      if (credit_due[port][k].depart <= now) early++;
+    end
+    for (int k = credit_due[port].size() - 1; k >= 0; k--) begin
+      if (credit_due[port][k].depart <= now) credit_due[port].delete(k);
+    end
+    owed[port] -= early;
+    if (give_back) card_credit[port] = wrap(longint'(card_credit[port]) + early);
+    flight_resets++;
+  endfunction
+
   function automatic void drive_refunds();
+    egress_cell_t item;
     for (int port = 0; port < PORTS; port++) begin
-      if (refund_due[port].size() > 0 && refund_due[port][0] <= now) begin
-        if (set_cycle[port] == now - 1) begin
-          refund_due[port][0] = now + 1;
+      while (departing[port].size() > 0 && departing[port][0].depart <= now + 1) begin
+        item = departing[port].pop_front();
+        if (tx_on[port]) begin
+          item.due = item.depart + 1 + longint'(rng.below(credit_delay_max + 1));
+          credit_due[port].push_back(item);
         end else begin
-          void'(refund_due[port].pop_front());
+          refund_due[port].push_back(item.depart);
+        end
+      end
+
+      foreach (refund_due[port][k]) begin
+        if (refund_due[port][k] <= now) begin
+          refund_due[port].delete(k);
           ring_bus.refund[port] = 1'b1;
           pool_activity[port] = now;
           refund_total++;
+          owed[port]--;
           post(EV_REFUND, port, 0, 0, 0);
+          break;
         end
       end
-      while (credit_due[port].size() > 0 && credit_due[port][0] <= now) begin
+
+      while (!credit_hold[port] && credit_due[port].size() > 0 && credit_due[port][0].due <= now) begin
         void'(credit_due[port].pop_front());
         card_credit[port] = wrap(longint'(card_credit[port]) + 1);
+        owed[port]--;
       end
     end
   endfunction
@@ -1151,6 +1223,10 @@ module eo_sched_tb #(
       card_off_slots[port]   = 0;
       card_last_header[port] = -100;
       refund_due[port].delete();
+      departing[port].delete();
+      owed[port]       = credit_due[port].size();
+      owed_taint[port] = 1;
+      credit_hold[port] = 0;
       expect_request[port].delete();
       expect_credit[port].delete();
       seen_request[port].delete();
@@ -1294,7 +1370,7 @@ module eo_sched_tb #(
 
   function automatic bit refunds_idle();
     for (int port = 0; port < PORTS; port++) begin
-      if (refund_due[port].size() > 0) return 0;
+      if (refund_due[port].size() > 0 || departing[port].size() > 0) return 0;
     end
     return 1;
   endfunction
@@ -1303,7 +1379,7 @@ module eo_sched_tb #(
   task automatic drain_ring();
     int slots = 0;
     set_best_effort(0);
-    while (!(occupancy.size() == 0 && ring_empty && refunds_idle()) || slots < lead + 8) begin
+    while (!(occupancy.size() == 0 && ring_empty && refunds_idle()) || slots < 2) begin
       wait_slots(1);
       slots++;
       if (slots > 200) begin
@@ -1384,7 +1460,6 @@ module eo_sched_tb #(
 
   task automatic run_random(int slots);
     random_timing = 1;
-    refund_jitter = 1;
     header_rate   = 1024 / (BEATS + 4);
     rv_rate       = 900;
     cv_rate       = 700;
@@ -1411,7 +1486,6 @@ module eo_sched_tb #(
 
   task automatic run_line_card(int slots, int lead_value, int other_lead);
     random_timing = 0;
-    refund_jitter = 0;
     arrival_rate  = 16;
     burst_max     = 3;
     lost_rate     = 10;
@@ -1509,7 +1583,6 @@ module eo_sched_tb #(
 
   task automatic run_reset(int slots);
     random_timing = 1;
-    refund_jitter = 1;
     header_rate   = 1024 / (BEATS + 2);
     arrival_rate  = 20;
     burst_max     = 6;
@@ -1555,6 +1628,299 @@ module eo_sched_tb #(
 
     error_rate  = 60;
     excess_rate = 20;
+    wait_slots(slots / 2);
+    finish_run(60);
+  endtask
+
+  // Waits until every cell toward the output has its credit back and the
+  // pool is full, as software must before a CREDIT_INIT write
+  task automatic wait_credit_home(int port);
+    int slots = 0;
+    while (owed[port] != 0 || departing[port].size() > 0 || credit_due[port].size() > 0 ||
+           reference.pool[port] != init_level[port] || int'(credit_pool[port]) != init_level[port]) begin
+      wait_slots(1);
+      slots++;
+      if (slots > 400) begin
+        fail($sformatf("pool %0d is %0d with %0d cells owed, CREDIT_INIT %0d, after 400 slots",
+                       port, credit_pool[port], owed[port], init_level[port]));
+        break;
+      end
+    end
+  endtask
+
+  task automatic wait_pool_empty(int port, int limit);
+    int slots = 0;
+    while (reference.pool[port] != 0 && slots < limit) begin
+      wait_slots(1);
+      slots++;
+    end
+    if (reference.pool[port] != 0)
+      fail($sformatf("pool %0d still %0d after %0d slots of traffic", port, reference.pool[port],
+                     limit));
+  endtask
+
+  task automatic wait_baseline(int port);
+    int slots = 0;
+    while (reference.credit_waiting[port] && slots < 20) begin
+      wait_slots(1);
+      slots++;
+    end
+    if (reference.credit_waiting[port])
+      fail($sformatf("credit counter of port %0d has no baseline 20 slots after its BE_RESET", port));
+  endtask
+
+  // Random BE_RESETs under traffic, then one output reset with its egress
+  // credits held, then one with more grants in flight than its CREDIT_INIT
+  task automatic run_flight(int slots);
+    int port = 2 % PORTS;
+    int errors_before;
+    random_timing = 0;
+    arrival_rate  = 24;
+    burst_max     = 4;
+    lost_rate     = 10;
+    absent_rate   = 20;
+    toggle_rate   = 2;
+    be_reset_rate = 60;
+    make_calendar(1);
+    configure(4, 40, int'(rng.range(GRANT_LEAD_MIN, GRANT_LEAD_MAX)));
+    traffic_on = 1;
+    wait_slots(slots / 2);
+
+    be_reset_rate = 0;
+    toggle_rate   = 0;
+    lost_rate     = 0;
+    absent_rate   = 0;
+    drain_ring();
+    $display("random phase: %0d BE_RESETs, %0d with grants in flight, %0d credit errors",
+             flight_resets, reference.busy_resets, credit_errors);
+    if (reference.busy_resets == 0) fail("no BE_RESET met a grant in flight");
+    if (credit_errors != 0)
+      fail($sformatf("%0d credit_error pulses with no credit fault sent", credit_errors));
+
+    // Held credits: the pool and the cells still owed add up to CREDIT_INIT
+    backlog_all = 1;
+    wait_credit_home(port);
+    set_lead(int'(rng.range(16, GRANT_LEAD_MAX)));
+    write_credit_init(port, 40);
+    credit_hold[port] = 1;
+    set_best_effort(1);
+    wait_slots(8);
+    set_best_effort(0);
+    wait_cycles(int'(rng.range(0, 4 * lead)));
+    be_reset(port);
+    drain_ring();
+    wait_slots(4);
+    $display("held reset of output %0d: %0d grants in flight, pool %0d, %0d cells owed",
+             port, reference.reset_flight[port], credit_pool[port], owed[port]);
+    if (reference.reset_flight[port] <= 0)
+      fail($sformatf("no grant to output %0d in flight at its BE_RESET", port));
+    if (int'(credit_pool[port]) + owed[port] != init_level[port])
+      fail($sformatf("after BE_RESET pool %0d and %0d owed cells of output %0d exceed CREDIT_INIT %0d",
+                     credit_pool[port], owed[port], port, init_level[port]));
+    wait_baseline(port);
+    errors_before     = credit_error_count[port];
+    credit_hold[port] = 0;
+    wait_credit_home(port);
+    if (credit_error_count[port] != errors_before)
+      fail($sformatf("credit_error on output %0d when the credits of its grants in flight came back",
+                     port));
+
+    // More grants in flight than CREDIT_INIT: the pool loads zero
+    write_credit_init(port, 3);
+    credit_hold[port] = 1;
+    set_best_effort(1);
+    wait_pool_empty(port, 40);
+    force_credit(port, wrap(longint'(card_credit[port]) + 8), 0);
+    wait_slots(1);
+    wait_pool_empty(port, 40);
+    set_best_effort(0);
+    wait_slots(3);
+    be_reset(port);
+    drain_ring();
+    wait_slots(4);
+    $display("saturated reset of output %0d: %0d grants in flight, CREDIT_INIT %0d, pool %0d",
+             port, reference.reset_flight[port], init_level[port], credit_pool[port]);
+    if (reference.reset_flight[port] <= init_level[port])
+      fail($sformatf("output %0d had %0d grants in flight at its BE_RESET, not above CREDIT_INIT %0d",
+                     port, reference.reset_flight[port], init_level[port]));
+    if (credit_pool[port] != 0)
+      fail($sformatf("pool %0d is %0d after a BE_RESET with more grants in flight than CREDIT_INIT",
+                     port, credit_pool[port]));
+    wait_baseline(port);
+    credit_hold[port] = 0;
+    backlog_all       = 0;
+    set_best_effort(1);
+    wait_slots(slots / 4);
+    finish_run(60);
+  endtask
+
+  // Output 1 is granted until its pool of 32,767 is empty while its link
+  // carries no header, then the line card returns every credit in one step
+  task automatic run_outage(int slots);
+    int          port = 1 % PORTS;
+    int unsigned step;
+    int          request_before;
+    int          credit_before;
+    longint      grants_before;
+    random_timing    = 0;
+    lost_rate        = 0;
+    absent_rate      = 0;
+    credit_delay_max = 40;
+    backlog_all      = 1;
+    make_calendar(0);
+    configure(4, 20, GRANT_LEAD_RESET);
+    traffic_on = 1;
+    wait_slots(40);
+
+    drain_ring();
+    wait_credit_home(port);
+    write_credit_init(port, HALF_RANGE - 1);
+    link_down[port] = 1;
+    set_best_effort(1);
+    wait_pool_empty(port, slots);
+    set_best_effort(0);
+    drain_ring();
+    while (departing[port].size() > 0 || credit_due[port].size() > 0) wait_slots(1);
+
+    step = (card_credit[port] - card_last_cv[port]) & COUNT_MASK;
+    $display("outage of port %0d: credit step %0d", port, step);
+    if (step != HALF_RANGE - 1)
+      fail($sformatf("outage ended with a credit step of %0d, not 32,767", step));
+    request_before  = request_error_count[port];
+    credit_before   = credit_error_count[port];
+    link_down[port] = 0;
+    wait_slots(4);
+    if (request_error_count[port] != request_before)
+      fail("credit step of 32,767 after the outage counted as a request error");
+    if (credit_error_count[port] != credit_before)
+      fail("credit step of 32,767 after the outage raised credit_error");
+    if (int'(credit_pool[port]) != HALF_RANGE - 1)
+      fail($sformatf("pool %0d is %0d after the credit step, expected 32,767", port, credit_pool[port]));
+
+    grants_before = 0;
+    for (int input_port = 0; input_port < PORTS; input_port++)
+      grants_before += pair_grants[pair(input_port, port)];
+    set_best_effort(1);
+    wait_slots(16);
+    for (int input_port = 0; input_port < PORTS; input_port++)
+      grants_before -= pair_grants[pair(input_port, port)];
+    if (grants_before == 0) fail($sformatf("output %0d not granted after the outage", port));
+    backlog_all = 0;
+    finish_run(60);
+  endtask
+
+  // A CREDIT_INIT write in the first cycle of RING_EMPTY after the last
+  // grant. Even rounds refund that grant in T + 43, odd rounds forward it to
+  // an output turned off and refund it in T + 48. Cells of earlier slots
+  // still in the ring are absent, so their refunds come first.
+  task automatic run_ring_edge(int slots);
+    int     rounds = 8;
+    longint last_slot;
+    int     entry;
+    int     errors_before;
+    bit     queued[PORTS];
+    random_timing    = 0;
+    backlog_all      = 1;
+    credit_delay_max = 16;
+    make_calendar(1);
+    configure(8, 40, GRANT_LEAD_RESET);
+    traffic_on = 1;
+    for (int round = 0; round < rounds; round++) begin
+      wait_slots(slots / (2 * rounds));
+      set_best_effort(0);
+      wait_slots(2);
+      if (occupancy.size() == 0) begin
+        fail($sformatf("round %0d: no grant before best effort was disabled", round));
+        continue;
+      end
+      last_slot      = occupancy[occupancy.size()-1].slot_index;
+      absent_through = round % 2 == 0 ? last_slot : last_slot - 1;
+      if (round % 2 == 1) tx_off_slot = last_slot + 5;
+
+      // Outputs of the last grant are written first
+      entry = int'(last_slot % HISTORY);
+      foreach (queued[port]) queued[port] = 0;
+      for (int port = 0; port < PORTS; port++) begin
+        if (ring_input[entry][port] >= 0) begin
+          init_port_queue.push_back(port);
+          init_value_queue.push_back(int'(rng.range(4, 40)));
+          queued[port] = 1;
+        end
+      end
+      for (int port = 0; port < PORTS; port++) begin
+        if (!queued[port]) begin
+          init_port_queue.push_back(port);
+          init_value_queue.push_back(int'(rng.range(4, 40)));
+        end
+      end
+      errors_before = int'(credit_errors);
+      while (init_port_queue.size() > 0) wait_cycles(1);
+      wait_slots(4);
+      if (int'(credit_errors) != errors_before)
+        fail($sformatf("round %0d: %0d credit_error pulses after CREDIT_INIT writes at the rise of ring_empty",
+                       round, int'(credit_errors) - errors_before));
+      for (int port = 0; port < PORTS; port++) begin
+        if (int'(credit_pool[port]) != init_level[port])
+          fail($sformatf("round %0d: pool %0d is %0d after the write of %0d", round, port,
+                         credit_pool[port], init_level[port]));
+      end
+
+      absent_through = -1;
+      if (round % 2 == 1) ports_on(rx_on, '1);
+      set_lead(int'(rng.range(GRANT_LEAD_MIN, GRANT_LEAD_MAX)));
+      set_best_effort(1);
+    end
+    backlog_all = 0;
+    finish_run(60);
+  endtask
+
+  // FRAME_LOAD with every port disabled, once the ring is empty. At the proof
+  // size the load moves the ring index of every later slot.
+  task automatic run_frame_load(int slots);
+    int rounds = 6;
+    longint loads_before = frame_loads;
+    random_timing = 0;
+    arrival_rate  = 30;
+    burst_max     = 4;
+    lost_rate     = 10;
+    absent_rate   = 20;
+    make_calendar(1);
+    configure(4, 40, GRANT_LEAD_RESET);
+    traffic_on = 1;
+    for (int round = 0; round < rounds; round++) begin
+      wait_slots(slots / (rounds + 1));
+      ports_on('0, '0);
+      frame_request       = int'(rng.below(65536));
+      frame_request_valid = 1;
+      while (frame_request_valid) wait_cycles(1);
+      wait_cycles(2);
+      ports_on('1, '1);
+    end
+    wait_slots(slots / (rounds + 1));
+    if (frame_loads - loads_before != rounds)
+      fail($sformatf("%0d frame loads made, %0d requested", frame_loads - loads_before, rounds));
+    finish_run(60);
+  endtask
+
+  // Slots before the first switchover reserve nothing and carry the selects
+  // the bank held. Every pair must be granted before a calendar is loaded.
+  task automatic run_no_calendar(int slots);
+    int missing = 0;
+    random_timing = 0;
+    backlog_all   = 1;
+    make_calendar(0);
+    configure(8, 40, GRANT_LEAD_RESET);
+    traffic_on = 1;
+    wait_slots(slots / 2);
+    foreach (pair_grants[index]) begin
+      if (pair_grants[index] == 0) missing++;
+    end
+    report_share("no calendar");
+    if (missing > 0)
+      fail($sformatf("%0d pairs without a grant before the first switchover", missing));
+    make_calendar(1);
+    backlog_all = 0;
+    arrival_rate = 20;
     wait_slots(slots / 2);
     finish_run(60);
   endtask
@@ -1635,6 +2001,11 @@ module eo_sched_tb #(
       "ports":      run_ports(run_slots);
       "reset":      run_reset(run_slots);
       "errors":     run_errors(run_slots);
+      "flight":     run_flight(run_slots);
+      "outage":     run_outage(run_slots);
+      "ring_edge":  run_ring_edge(run_slots);
+      "frame_load": run_frame_load(run_slots);
+      "no_calendar": run_no_calendar(run_slots);
       default:      fail($sformatf("unknown test %s", test_kind));
     endcase
 

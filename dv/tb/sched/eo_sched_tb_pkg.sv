@@ -68,6 +68,16 @@ package eo_sched_tb_pkg;
     int unsigned value;
   } sched_event_t;
 
+  // A grant to one output, in flight from its application up to cycle done,
+  // which is T(t) + 43 for a refunded grant and T(t) + 48 for a cell that
+  // departs or is refunded by its transmit port. done is -1 until the
+  // crossbar has read the ring entry.
+  typedef struct {
+    int     output_port;
+    longint slot_index;
+    longint done;
+  } flight_t;
+
   typedef enum int {
     ERR_REQUEST,
     ERR_CREDIT
@@ -128,10 +138,17 @@ package eo_sched_tb_pkg;
     int          input_of_output[];
     int          output_of_input[];
     int          held_output[];
+    longint      held_slot;
     int          last_output[];
     bit          reset_in_window[];
     int          refresh_pointer[];
     error_event_t errors[$];
+
+    // Grants in flight and the count taken by the last BE_RESET of a port
+    flight_t     flights[$];
+    int          reset_flight[];
+    int          reset_pool[];
+    int          busy_resets;
 
     function new(int ports_value);
       ports           = ports_value;
@@ -151,6 +168,8 @@ package eo_sched_tb_pkg;
       last_output     = new[ports];
       reset_in_window = new[ports];
       refresh_pointer = new[ports];
+      reset_flight    = new[ports];
+      reset_pool      = new[ports];
       reset();
     endfunction
 
@@ -169,9 +188,13 @@ package eo_sched_tb_pkg;
         last_output[p]    = -1;
         reset_in_window[p] = 0;
         refresh_pointer[p] = 0;
+        reset_flight[p]    = -1;
+        reset_pool[p]      = -1;
       end
+      held_slot = -1;
       pending.delete();
       errors.delete();
+      flights.delete();
     endfunction
 
     function int pair(int input_port, int output_port);
@@ -218,6 +241,29 @@ package eo_sched_tb_pkg;
       end
     endfunction
 
+    // A grant whose ring entry is not read yet is still in flight, because it
+    // is done at T(t) + 43 at the earliest
+    function int in_flight(int port, longint cycle);
+      int count = 0;
+      foreach (flights[k]) begin
+        if (flights[k].output_port == port && (flights[k].done < 0 || flights[k].done >= cycle))
+          count++;
+      end
+      return count;
+    endfunction
+
+    function void set_release(longint slot_index, int output_port, longint cycle);
+      foreach (flights[k]) begin
+        if (flights[k].slot_index == slot_index && flights[k].output_port == output_port)
+          flights[k].done = cycle;
+      end
+    endfunction
+
+    function void prune_flights(longint cycle);
+      while (flights.size() > 0 && flights[0].done >= 0 && flights[0].done < cycle - 64)
+        void'(flights.pop_front());
+    endfunction
+
     // ------------------------------------------------------------------------
     // Update rules
     // ------------------------------------------------------------------------
@@ -261,7 +307,11 @@ package eo_sched_tb_pkg;
           pool[update.port]        = int'(update.value);
         end
         EV_BE_RESET: begin
-          pool[update.port]            = credit_init[update.port];
+          reset_flight[update.port]    = in_flight(update.port, update.effective);
+          pool[update.port]            = credit_init[update.port] > reset_flight[update.port] ?
+                                         credit_init[update.port] - reset_flight[update.port] : 0;
+          reset_pool[update.port]      = pool[update.port];
+          if (reset_flight[update.port] > 0) busy_resets++;
           credit_waiting[update.port]  = 1;
           reset_in_window[update.port] = 1;
           for (int output_port = 0; output_port < ports; output_port++)
@@ -279,6 +329,7 @@ package eo_sched_tb_pkg;
     // grants of the slot before, and marks the free ports and requested pairs
     function void take_slot(slot_context_t info);
       foreach (reset_in_window[port]) reset_in_window[port] = 0;
+      prune_flights(info.take_cycle);
       while (pending.size() > 0 && pending[0].effective <= info.take_cycle - 2)
         apply(pending.pop_front());
       commit_grants();
@@ -335,8 +386,9 @@ package eo_sched_tb_pkg;
     // Grants wait for the next slot and are applied after its window. A
     // grant to an input reset in that window still takes its credit but
     // leaves the pair's grant count alone.
-    function void hold_grants();
+    function void hold_grants(longint slot_index);
       for (int port = 0; port < ports; port++) held_output[port] = output_of_input[port];
+      held_slot = slot_index;
     endfunction
 
     function void commit_grants();
@@ -347,6 +399,8 @@ package eo_sched_tb_pkg;
           index = pair(input_port, held_output[input_port]);
           if (!reset_in_window[input_port]) granted[index] = (granted[index] + 1) & COUNT_MASK;
           pool[held_output[input_port]]--;
+          flights.push_back('{output_port: held_output[input_port], slot_index: held_slot,
+                              done: -1});
         end
         held_output[input_port] = -1;
       end

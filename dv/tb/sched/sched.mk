@@ -40,13 +40,21 @@ SCHED_RUNS := \
     ports_1:full:ports:1:8000 \
     reset_1:full:reset:1:8000 \
     errors_1:full:errors:1:6000 \
+    flight_1:full:flight:1:4000 \
+    ring_edge_1:full:ring_edge:1:2400 \
+    no_calendar_1:full:no_calendar:1:2000 \
     proof_random_1:proof:random:1:20000 \
     proof_random_2:proof:random:2:20000 \
     proof_line_card_1:proof:line_card:1:8000 \
     proof_contention_1:proof:contention:1:8000 \
     proof_best_effort_1:proof:best_effort:1:8000 \
     proof_reset_1:proof:reset:1:8000 \
-    proof_errors_1:proof:errors:1:8000
+    proof_errors_1:proof:errors:1:8000 \
+    proof_flight_1:proof:flight:1:8000 \
+    proof_outage_1:proof:outage:1:45000 \
+    proof_ring_edge_1:proof:ring_edge:1:4000 \
+    proof_frame_load_1:proof:frame_load:1:8000 \
+    proof_no_calendar_1:proof:no_calendar:1:4000
 
 sched_field = $(word $(2),$(subst :, ,$(1)))
 
