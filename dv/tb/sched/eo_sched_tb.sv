@@ -462,9 +462,9 @@ module eo_sched_tb #(
     reference.push(update);
     shadow.push(update);
     if (port == trace_port)
-      $display("trace %0d: %s port %0d output %0d value %0d effect %0d, model pool %0d init %0d",
+      $display("trace %0d: %s port %0d output %0d value %0d effect %0d, model pool %0d init %0d, %0d in flight",
                now, kind.name(), port, target, value, now + delay, reference.pool[port],
-               reference.credit_init[port]);
+               reference.credit_init[port], reference.in_flight(port, now + delay));
   endfunction
 
   function automatic void collect_errors();
@@ -758,7 +758,11 @@ module eo_sched_tb #(
       value = int'(credit_pool[port]);
       if (value > init_level[port] && now > init_write_cycle[port] + INIT_SETTLE)
         fail($sformatf("pool %0d is %0d, above CREDIT_INIT %0d", port, value, init_level[port]));
-      if (owed[port] <= 0) owed_taint[port] = 0;
+      // A taint ends once no cell is owed and every credit the line card
+      // returned has been reported and applied
+      if (owed[port] <= 0 && card_last_cv[port] == card_credit[port] &&
+          !reference.pool_pending(port))
+        owed_taint[port] = 0;
       if (!owed_taint[port] && owed[port] > owed_peak[port]) owed_peak[port] = owed[port];
       if (!owed_taint[port] && owed[port] > init_level[port]) begin
         fail($sformatf("output %0d owes credit for %0d cells, above CREDIT_INIT %0d", port,
@@ -781,9 +785,9 @@ module eo_sched_tb #(
   function automatic void monitor();
     if (trace_port >= 0 && trace_port < PORTS && (event_bus.request_error[trace_port] ||
         event_bus.credit_error[trace_port] || credit_pool[trace_port] != traced_pool))
-      $display("trace %0d: unit pool %0d request_error %0d credit_error %0d", now,
-               credit_pool[trace_port], event_bus.request_error[trace_port],
-               event_bus.credit_error[trace_port]);
+      $display("trace %0d: unit pool %0d request_error %0d credit_error %0d, %0d cells owed",
+               now, credit_pool[trace_port], event_bus.request_error[trace_port],
+               event_bus.credit_error[trace_port], owed[trace_port]);
     if (trace_port >= 0 && trace_port < PORTS) traced_pool = credit_pool[trace_port];
     check_timer();
     if (tx_bus.strobe && timer_bus.cycle != 3)
