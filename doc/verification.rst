@@ -1053,7 +1053,9 @@ Calendar store    ``row_valid`` in cycle 6 of timer slot t - G - 3 with frame,
                   slot, control, reserved and select of row t. The rows come
                   from a calendar chosen by the run (none, half of the ports
                   at random, alternating halves, one quarter, or outputs
-                  reserved from any input)
+                  reserved from any input). Without a calendar nothing is
+                  reserved and the selects are random, as a bank that was
+                  never written holds. Control rows reserve nothing
 Receive ports     One header per slot at a fixed link offset of 0 to 24, or
                   headers at random cycles at least BEATS cycles apart. A
                   header presented in cycle v stands for beat 0 at the pins in
@@ -1062,19 +1064,27 @@ Line cards        Cumulative request counts per pair within 32,767 of the known
                   grant count, reported in turn for every output with a new
                   count or queued cells, a backlog beyond that, re-requests of
                   grants found lost through the RV count or the GR refresh, and
-                  egress credits returned 13 to 213 cycles (13 to 33 in the
-                  contention runs) after the ring entry of a delivered cell
-                  is read. Faults are added on purpose (section 11.4)
+                  egress credits returned 1 to 201 cycles (at most 41 in the
+                  contention, ring edge and outage runs) after a cell departs
+                  in T(t) + 48. At a
+                  BE_RESET of port p its line card drops the cells that left
+                  port p before the reset takes effect, or returns their
+                  credits at once, each with probability one half. Faults are
+                  added on purpose (section 11.4)
 Crossbar          ``ring.read`` in cycle T(t) + 34 with the position of t
                   modulo 64. A grant whose cell the line card did not send, a
                   random absent cell, or an output or input that is not
-                  active gives a refund 6 cycles after the entry is read, or
-                  1 to 16 cycles after it in the random runs
+                  active in T(t) + 34 gives a refund in T(t) + 43. A cell
+                  forwarded to an output that is not active in T(t) + 47 gives
+                  a refund in T(t) + 48. Every other cell departs in
+                  T(t) + 48
 Registers         ``rx_active``, ``tx_active`` and ``be_enable`` levels,
-                  ``grant_lead``, ``be_reset`` pulses and CREDIT_INIT writes.
-                  The CREDIT_INIT level follows a write one cycle after its
-                  pulse. CREDIT_INIT and GRANT_LEAD are written only while best
-                  effort is disabled and the ring has drained
+                  ``grant_lead``, ``be_reset`` pulses, CREDIT_INIT writes and
+                  FRAME_LOAD. The CREDIT_INIT level follows a write one cycle
+                  after its pulse. CREDIT_INIT and GRANT_LEAD are written only
+                  in a cycle with ``ring_empty`` set, and FRAME_LOAD only in
+                  such a cycle with every port disabled, as the register
+                  block refuses them otherwise
 Transmit ports    ``grants`` sampled in cycle T(d) - 5 for departure slot d
 ================= ==============================================================
 
@@ -1087,17 +1097,27 @@ enables change only in cycle 0 of a slot.
 
 The model (``dv/tb/sched/eo_sched_tb_pkg.sv``) is a SystemVerilog class written
 from the interface specification. It keeps req, grant and the baseline flag of
-every pair, the credit baseline and pool of every port, and the updates that
-wait for their slot. Each update carries its effect cycle e, which is v + 2 for
-a header valid in cycle v, the pulse cycle for a refund, and the pulse cycle
-plus one for a CREDIT_INIT write or BE_RESET. In cycle c(t) the model applies,
+every pair, the credit baseline and pool of every port, the grants in flight
+and the updates that wait for their slot. Each update carries its effect
+cycle e, which is v + 2 for a header valid in cycle v, the pulse cycle for a
+refund, and the pulse cycle plus one for a CREDIT_INIT write or BE_RESET. In cycle c(t) the model applies,
 in this order:
 
 * every waiting update with e <= c(t) - 2, in order of e and, within one cycle,
   register writes, then header updates, then refunds,
 * the grants of the slot before, where a grant to an input reset in this window
-  takes its credit and leaves the grant count alone,
+  takes its credit and leaves the grant count alone, and a grant to an output
+  whose pool a reset in this window emptied leaves the pool at zero,
 * the wrapped wavefront matching of slot t from diagonal t mod PORTS.
+
+A grant is in flight from its application up to T(t) + 43 when it is
+refunded there, and up to T(t) + 48 otherwise. Its end is recorded when the
+crossbar reads its ring entry, and a grant whose entry is not read yet is in
+flight. A BE_RESET that takes effect in cycle e loads the pool with
+CREDIT_INIT less the grants to the port in flight in cycle e, or zero when
+there are more of them. Applied in the order above, a reset used for slot
+t + 1 does not count the grants of slot t, and a refund of cycle e is
+counted and then added.
 
 The header fields of slot t are taken from the state after the grants of slot
 t are applied, which is the state used for slot t + 1. A departure without a
@@ -1140,17 +1160,25 @@ Fairness bound           A pair requested in every data slot of 2 x PORTS
 Pools                    ``credit_pool`` never exceeds CREDIT_INIT, and equals
                          the model whenever the port has been quiet for 24
                          cycles
+Egress credit            The cells granted to an output and not yet refunded,
+                         dropped or credited by its line card never exceed
+                         CREDIT_INIT. This count does not use the model
 Error pulses             One ``request_error`` or ``credit_error`` pulse per
                          ignored update or clamp, 1 to 24 cycles after the
                          update's interface cycle, and no other pulse
-RING_EMPTY               Equal to the model outside the windows of section
-                         9.4, and set at the latest 8 x G + 52 cycles after
-                         best effort is disabled
+RING_EMPTY               Clear exactly from c(t) + 2 to T(t) + 48 of every slot
+                         with a requested pair and set in every other cycle,
+                         and set at the latest 8 x G + 66 cycles after best
+                         effort is disabled
 Timer                    The timer cycle equals the testbench count
 ======================== ===================================================
 
 A run fails when any check fails, when the strobe, ring or pool check never
-ran, or when no grant was made.
+ran, or when no grant was made. The egress credit check is suspended for an
+output after a credit excess, a forced credit count, ``rst_n`` or a
+CREDIT_INIT write with cells still owed, until no cell is owed and every
+returned credit has reached the pool, because these leave the count
+unrelated to the pool.
 
 The fairness bound follows from the arbiter. Pair (i, j) lies on diagonal
 (j - i) mod PORTS, which is the start diagonal once in every PORTS slots. CONTROL
@@ -1169,9 +1197,6 @@ Item                        Window
 =========================== ====================================================
 Error pulses                1 to 24 cycles after the header valid cycle or
                             the refund cycle
-RING_EMPTY falling          c(t) + 2 to c(t) + 11 for a slot with a grant
-RING_EMPTY rising           T(t) + 34 to T(t) + 35 for the last grant in the
-                            ring
 Pool after CREDIT_INIT      16 cycles in which the pool may still exceed a
                             lowered CREDIT_INIT
 Pool comparison             Only after 24 cycles without an update, refund or
@@ -1182,7 +1207,8 @@ The stimulus keeps the following rules, each because the result would depend
 on an order the testbench does not aim at:
 
 * A CREDIT_INIT write or BE_RESET never shares its effect cycle with a header
-  update or refund of the same port. Refunds are moved one cycle instead.
+  update of the same port. A BE_RESET can share it with a refund, whose
+  cycle is fixed.
 * Headers of one port are at least BEATS cycles apart (8 in the production
   build, 2 in the proof build).
 * Faulty headers are sent on purpose: a request count moved backward, a
@@ -1229,54 +1255,129 @@ Run                    Size   Slots  Stimulus
                                      steps of 2^15 (refused) and 2^15 - 1 (clamped),
                                      the long queue then receiving grants, then
                                      random faults
-``proof_*``            proof  8,000  The random (seeds 1 and 2), line card,
-                       to            contention, best effort, reset and errors
-                       20,000        stimulus at the proof size
+``flight_1``           full   4,000  Random BE_RESETs with grants in flight and no
+                                     credit fault, after which no ``credit_error``
+                                     may occur. Then a BE_RESET of output 2 with its
+                                     egress credits held, after which the pool and
+                                     the cells owed must add up to CREDIT_INIT and
+                                     the returning credits raise no ``credit_error``.
+                                     Last, a forced credit excess on output 2 with
+                                     CREDIT_INIT 3 and a BE_RESET with more grants in
+                                     flight than that, which must load zero
+``ring_edge_1``        full   2,400  Eight rounds with every pair backlogged. Each
+                                     writes CREDIT_INIT of every port from the first
+                                     cycle of ``ring_empty`` after the last grant,
+                                     outputs of that grant first. The last grant is
+                                     refunded in T(t) + 43, or in odd rounds
+                                     forwarded to an output disabled in T(t) + 40 and
+                                     refunded in T(t) + 48. No ``credit_error`` may
+                                     follow and every pool must equal its new
+                                     CREDIT_INIT
+``no_calendar_1``      full   2,000  Every pair backlogged with no calendar for half
+                                     the run, in which every pair must be granted,
+                                     then a calendar
+``proof_outage_1``     proof  45,000 CREDIT_INIT 32,767 on output 1, whose link
+                                     carries no header while its pool is granted
+                                     down to zero. The line card then returns a
+                                     credit step of exactly 32,767, which must be
+                                     taken without a request or credit error, leave
+                                     the pool at 32,767 and let the output be granted
+                                     again
+``proof_frame_load_1`` proof  8,000  Six FRAME_LOADs of random frame numbers with
+                                     every port disabled, each once ``ring_empty`` is
+                                     set, so the ring index of every later slot moves
+``proof_*``            proof  4,000  The random (seeds 1 and 2), line card,
+                       to            contention, best effort, reset, errors, flight,
+                       20,000        ring edge and no calendar stimulus at the proof
+                                     size
 ====================== ====== ====== =================================================
+
+The runs that cover the findings RC-1 to RC-5 of the Design Review are listed
+in the following table.
+
+======= ==================================================================
+Finding Runs
+======= ==================================================================
+RC-1    ``flight_1``, ``proof_flight_1``, and the random BE_RESETs of the
+        ``random`` and ``flight`` runs
+RC-2    ``proof_outage_1``
+RC-3    Every run through the RING_EMPTY check, and ``ring_edge_1``,
+        ``proof_ring_edge_1``
+RC-4    ``proof_frame_load_1``
+RC-5    ``no_calendar_1``, ``proof_no_calendar_1``
+======= ==================================================================
+
+The refusals of CREDIT_INIT above 32,767 and of FRAME_LOAD while
+``ring_empty`` is clear are made by the register block, which this testbench
+does not contain.
 
 11.6 Results
 ------------
 
-The results of ``make sched-test`` on the credit scheduler with the refresh
-pointer are given in the following table. The share is the range of grants per
+The results of ``make sched-test`` on the credit scheduler with the grants in
+flight are given in the following table. The share is the range of grants per
 pair over the run, and the wait is the longest run of requested slots without
 a grant, against the bound of 2 x PORTS slots.
 
 ======================== ======= ======== ================ ==== =====
 Run                      Verdict Grants   Share            Wait Bound
 ======================== ======= ======== ================ ==== =====
-``random_1``             PASS    97,727   17 to 206        31   64
-``random_2``             PASS    101,984  33 to 198        30   64
-``random_3``             PASS    99,115   15 to 223        23   64
-``line_card_1``          PASS    101,305  3 to 252         11   64
-``lead_min_1``           PASS    93,115   2 to 235         12   64
-``lead_max_1``           PASS    95,375   6 to 233         9    64
-``contention_1``         PASS    94,973   31 to 574        63   64
-``best_effort_1``        PASS    75,090   16 to 146        34   64
-``ports_1``              PASS    99,046   40 to 278        12   64
-``reset_1``              PASS    31,675   6 to 68          12   64
-``errors_1``             PASS    63,251   17 to 139        13   64
-``proof_random_1``       PASS    28,586   319 to 2,700     7    8
-``proof_random_2``       PASS    21,709   342 to 2,610     3    8
-``proof_line_card_1``    PASS    3,735    98 to 323        4    8
-``proof_contention_1``   PASS    21,068   510 to 3,009     7    8
-``proof_best_effort_1``  PASS    5,417    89 to 1,327      7    8
-``proof_reset_1``        PASS    3,024    0 to 473         3    8
-``proof_errors_1``       PASS    3,451    0 to 1,051       2    8
+``random_1``             PASS    91,520   10 to 203        26   64
+``random_2``             PASS    108,959  29 to 218        27   64
+``random_3``             PASS    94,480   13 to 217        25   64
+``line_card_1``          PASS    100,856  3 to 246         9    64
+``lead_min_1``           PASS    94,534   2 to 256         9    64
+``lead_max_1``           PASS    94,156   7 to 233         8    64
+``contention_1``         PASS    94,966   31 to 577        63   64
+``best_effort_1``        PASS    70,418   14 to 137        19   64
+``ports_1``              PASS    97,989   35 to 230        12   64
+``reset_1``              PASS    32,548   9 to 73          12   64
+``errors_1``             PASS    63,432   15 to 147        12   64
+``flight_1``             PASS    27,951   1 to 83          12   64
+``ring_edge_1``          FAIL    15,246   3 to 33          12   64
+``no_calendar_1``        PASS    29,771   5 to 56          39   64
+``proof_random_1``       PASS    26,527   581 to 2,390     7    8
+``proof_random_2``       PASS    20,311   353 to 2,353     6    8
+``proof_line_card_1``    PASS    3,414    0 to 289         3    8
+``proof_contention_1``   PASS    21,067   510 to 3,009     7    8
+``proof_best_effort_1``  PASS    4,285    97 to 1,142      7    8
+``proof_reset_1``        PASS    3,163    0 to 549         3    8
+``proof_errors_1``       PASS    3,628    0 to 1,071       3    8
+``proof_flight_1``       PASS    4,489    0 to 411         3    8
+``proof_outage_1``       PASS    65,071   21 to 12,337     7    8
+``proof_ring_edge_1``    FAIL    3,154    0 to 386         3    8
+``proof_frame_load_1``   PASS    8,269    0 to 693         3    8
+``proof_no_calendar_1``  PASS    5,730    177 to 494       7    8
 ======================== ======= ======== ================ ==== =====
 
-With both builds in place, ``make -j 2 sched-test`` ran the 18 runs in 187 s.
-The contention runs reach a wait of 2 x PORTS - 1 slots, the longest the
-arbiter allows. The two pairs without a grant in ``proof_reset_1`` and
-``proof_errors_1`` have not been traced. Both runs pass every check.
+With both builds in place, ``make -j 2 sched-test`` ran the 26 runs in 227 s
+on a shared machine. The contention runs reach a wait of 2 x PORTS - 1 slots, the longest the
+arbiter allows. The pairs without a grant in the proof-size runs with a
+share from 0 have not been traced. These runs pass every check.
 
-Before the refresh pointer, ``proof_best_effort_1`` failed because pair (0, 3)
-received no grant after the best-effort reset of port 0. Input 0 was granted
-for its long queue in every departure that could refresh pair (0, 3), so its
-line card never learned the baseline. Two faults of the testbench hid behind
-the same symptom and were corrected: line cards reported only changed counts,
-and the random proof-size calendar left pair (0, 3) free only in slots whose
-diagonal order blocked it.
+The two ``ring_edge`` runs fail on a fault of the design. A CREDIT_INIT write
+that lowers CREDIT_INIT below the pool raises ``credit_error`` when a header
+update of the same port takes effect one cycle before the write, although
+that update carries no credit (25 pulses in ``ring_edge_1`` and 6 in
+``proof_ring_edge_1``). The runs stay in the suite until the fault is fixed.
+
+The random phase of ``flight_1`` made 124 BE_RESETs, 118 of them with grants
+in flight, and ``proof_flight_1`` made 205, 172 with grants in flight. The
+held reset found 3 grants in flight at the full size and 4 at the proof size,
+and the saturated reset found 6 against a CREDIT_INIT of 3 in both. The
+outage in ``proof_outage_1`` ended with a credit step of exactly 32,767.
+
+Seven runs were also made on the design before the grants in flight were
+added, and all of them failed. ``flight_1``, ``proof_flight_1`` and
+``proof_random_1`` found the pool loaded with CREDIT_INIT at a BE_RESET with
+grants in flight. ``proof_ring_edge_1``, ``proof_frame_load_1``,
+``proof_no_calendar_1`` and ``proof_outage_1`` found ``ring_empty`` set inside
+the window up to T(t) + 48. The other runs were not made on that design.
+Before the refresh
+pointer, ``proof_best_effort_1`` failed because pair (0, 3) received no grant
+after the best-effort reset of port 0. Input 0 was granted for its long queue
+in every departure that could refresh pair (0, 3), so its line card never
+learned the baseline.
 
 11.7 Limits
 -----------
@@ -1286,9 +1387,14 @@ The following points are not covered by this testbench:
 * The calendar store, receive ports, crossbar and registers are played by the
   testbench from their interface descriptions. Their own timing is checked by
   the top-level cases, not here.
-* A CREDIT_INIT write or BE_RESET never shares its effect cycle with another
-  update of the same port, so the order within one cycle is specified but not
-  exercised.
+* A CREDIT_INIT write or BE_RESET never shares its effect cycle with a header
+  update of the same port, so that order within one cycle is specified but
+  not exercised. A BE_RESET does meet refunds.
+* ``proof_outage_1`` checks the largest credit step that a legal CREDIT_INIT
+  allows, and ``proof_frame_load_1`` checks legal loads only. The refusals
+  that keep the stimulus legal are checked by the top-level cases.
+* The outage needs 32,767 grants to one output, so it runs at the proof size
+  only.
 * Pools are compared with the model only after 24 quiet cycles. In between,
   only the CREDIT_INIT bound is checked.
 * Error pulses of updates still in flight when ``rst_n`` is asserted are not

@@ -145,6 +145,9 @@ module eo_sched_tb #(
   bit  traffic_on       = 0;
   bit  headers_on       = 1;
   bit  backlog_all      = 0;
+
+  // Directed rounds: cells of slots up to absent_through are absent, and every
+  // transmit port is disabled from slot tx_off_slot
   longint absent_through = -1;
   longint tx_off_slot    = -1;
 
@@ -218,7 +221,6 @@ module eo_sched_tb #(
   // against the rules of section 10.3 leaves its count unrelated to the pool.
   int               owed[PORTS];
   bit               owed_taint[PORTS];
-  int               owed_peak[PORTS];
 
   // Expectations, indexed by absolute slot modulo HISTORY with a tag
   longint           departure_tag[HISTORY];
@@ -763,7 +765,6 @@ module eo_sched_tb #(
       if (owed[port] <= 0 && card_last_cv[port] == card_credit[port] &&
           !reference.pool_pending(port))
         owed_taint[port] = 0;
-      if (!owed_taint[port] && owed[port] > owed_peak[port]) owed_peak[port] = owed[port];
       if (!owed_taint[port] && owed[port] > init_level[port]) begin
         fail($sformatf("output %0d owes credit for %0d cells, above CREDIT_INIT %0d", port,
                        owed[port], init_level[port]));

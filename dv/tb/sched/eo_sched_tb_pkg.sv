@@ -385,7 +385,8 @@ package eo_sched_tb_pkg;
 
     // Grants wait for the next slot and are applied after its window. A
     // grant to an input reset in that window still takes its credit but
-    // leaves the pair's grant count alone.
+    // leaves the pair's grant count alone. A grant taken from a pool that a
+    // reset in that window emptied leaves it at zero.
     function void hold_grants(longint slot_index);
       for (int port = 0; port < ports; port++) held_output[port] = output_of_input[port];
       held_slot = slot_index;
@@ -398,7 +399,7 @@ package eo_sched_tb_pkg;
         if (held_output[input_port] >= 0) begin
           index = pair(input_port, held_output[input_port]);
           if (!reset_in_window[input_port]) granted[index] = (granted[index] + 1) & COUNT_MASK;
-          pool[held_output[input_port]]--;
+          if (pool[held_output[input_port]] > 0) pool[held_output[input_port]]--;
           flights.push_back('{output_port: held_output[input_port], slot_index: held_slot,
                               done: -1});
         end
