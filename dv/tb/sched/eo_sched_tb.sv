@@ -146,8 +146,7 @@ module eo_sched_tb #(
   bit  headers_on       = 1;
   bit  backlog_all      = 0;
 
-  // Directed rounds: cells of slots up to absent_through are absent, and every
-  // transmit port is disabled from slot tx_off_slot
+  // Absent cells and transmit ports turned off in directed rounds
   longint absent_through = -1;
   longint tx_off_slot    = -1;
 
@@ -205,8 +204,7 @@ module eo_sched_tb #(
   longint           refund_due[PORTS][$];
   longint           pool_activity[PORTS];
 
-  // Cells toward an output: forwarded and waiting for their departure slot,
-  // then sent and waiting for the egress line card to return the credit
+  // Cells on their way to each egress
   typedef struct {
     longint depart;
     longint due;
@@ -216,9 +214,8 @@ module eo_sched_tb #(
   bit               credit_hold[PORTS];
   bit               link_down[PORTS];
 
-  // Cells granted toward each output and not yet refunded, discarded or
-  // credited by the egress. A port is not judged while a fault or a write
-  // against the rules of section 10.3 leaves its count unrelated to the pool.
+  // Cells owed to each egress. A port is not judged while a line-card fault
+  // or an early CREDIT_INIT write leaves its count unrelated to the pool.
   int               owed[PORTS];
   bit               owed_taint[PORTS];
 
@@ -729,8 +726,7 @@ module eo_sched_tb #(
     end
   endfunction
 
-  // RING_EMPTY is clear exactly from c(t) + 2 to T(t) + 48 of every slot with
-  // a requested pair
+  // RING_EMPTY window of every slot with a grant
   function automatic void check_ring_empty();
     bit held = 0;
     while (occupancy.size() > 0 && occupancy[0].last < now) void'(occupancy.pop_front());
@@ -1702,7 +1698,7 @@ module eo_sched_tb #(
     if (credit_errors != 0)
       fail($sformatf("%0d credit_error pulses with no credit fault sent", credit_errors));
 
-    // Held credits: the pool and the cells still owed add up to CREDIT_INIT
+    // Reset with egress credits held
     backlog_all = 1;
     wait_credit_home(port);
     set_lead(int'(rng.range(16, GRANT_LEAD_MAX)));
@@ -1730,7 +1726,7 @@ module eo_sched_tb #(
       fail($sformatf("credit_error on output %0d when the credits of its grants in flight came back",
                      port));
 
-    // More grants in flight than CREDIT_INIT: the pool loads zero
+    // Reset with more grants in flight than CREDIT_INIT
     write_credit_init(port, 3);
     credit_hold[port] = 1;
     set_best_effort(1);
