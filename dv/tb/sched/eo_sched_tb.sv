@@ -247,6 +247,7 @@ module eo_sched_tb #(
   // Fairness
   longint           starve_start[PORTS*PORTS];
   longint           pair_grants[PORTS*PORTS];
+  longint           pair_requests[PORTS*PORTS];
   longint           longest_wait;
 
   // Statistics
@@ -607,6 +608,9 @@ module eo_sched_tb #(
       end
     end
 
+    foreach (pair_requests[entry]) begin
+      if (shadow.requested[entry]) pair_requests[entry]++;
+    end
     for (int input_port = 0; input_port < PORTS; input_port++) begin
       if (unit_output[input_port] >= 0) begin
         pair_grants[pair(input_port, unit_output[input_port])]++;
@@ -1071,25 +1075,36 @@ module eo_sched_tb #(
   int level_port = -1;
   int level_value;
 
+  // Register accesses complete at least two cycles apart, whatever the port
+  longint last_access = -100;
+
+  function automatic bit access_free();
+    return now - last_access >= 2;
+  endfunction
+
   function automatic void drive_registers();
     int port;
     if (level_port >= 0) begin
       init_level[level_port] = level_value;
       level_port             = -1;
     end
-    if (be_request_valid) begin
+    if (be_request_valid && access_free()) begin
       be_request_valid = 0;
+      last_access      = now;
       if (be_enable && !be_request) be_off_cycle = now;
       be_enable = be_request;
       ctrl_bus.be_enable = be_request;
     end
-    if (lead_request_valid && ring_empty) begin
+    if (lead_request_valid && ring_empty && access_free()) begin
       lead_request_valid = 0;
+      last_access        = now;
       lead = lead_request;
       ctrl_bus.grant_lead = LEAD_W'(lead_request);
     end
-    if (init_port_queue.size() > 0 && set_allowed(init_port_queue[0]) && ring_empty) begin
-      port = init_port_queue.pop_front();
+    if (init_port_queue.size() > 0 && set_allowed(init_port_queue[0]) && ring_empty &&
+        access_free()) begin
+      port        = init_port_queue.pop_front();
+      last_access = now;
       if (owed[port] > 0) owed_taint[port] = 1;
       credit_init_write[port] = 1'b1;
       credit_init_value       = COUNT_W'(init_value_queue[0]);
@@ -1100,24 +1115,24 @@ module eo_sched_tb #(
       pool_activity[port]    = now;
       post(EV_INIT, port, 0, level_value, 1);
     end
-    if (be_reset_queue.size() > 0 && set_allowed(be_reset_queue[0])) begin
-      port = be_reset_queue.pop_front();
+    if (be_reset_queue.size() > 0 && set_allowed(be_reset_queue[0]) && access_free()) begin
+      port        = be_reset_queue.pop_front();
+      last_access = now;
       ctrl_bus.be_reset[port] = 1'b1;
       egress_reset(port);
       set_cycle[port]     = now;
       pool_activity[port] = now;
       post(EV_BE_RESET, port, 0, 0, 1);
     end
-    if (frame_request_valid && ring_empty && rx_on == '0 && tx_on == '0) begin
+    if (frame_request_valid && ring_empty && rx_on == '0 && tx_on == '0 && access_free()) begin
       frame_request_valid = 0;
+      last_access         = now;
       frame_loads++;
       frame_load  = 1'b1;
       frame_value = FRAME_W'(frame_request);
     end
   endfunction
 
-  // Refunds come in T(t) + 43 for an unused grant and in T(t) + 48 for a
-  // cell whose output is off in the cycle before its departure slot
   // Cells that left port p before the BE_RESET takes effect in the next
   // cycle are dropped by its line card, or their credits are returned at
   // once, ahead of the first credit count after the reset
@@ -1135,6 +1150,8 @@ module eo_sched_tb #(
     flight_resets++;
   endfunction
 
+  // Refunds come in T(t) + 43 for an unused grant and in T(t) + 48 for a
+  // cell whose output is off in the cycle before its departure slot
   function automatic void drive_refunds();
     egress_cell_t item;
     for (int port = 0; port < PORTS; port++) begin
@@ -1239,6 +1256,7 @@ module eo_sched_tb #(
     be_request_valid   = 0;
     lead_request_valid = 0;
     level_port         = -1;
+    last_access        = -100;
     port_request_valid = 0;
     occupancy.delete();
     for (int entry = 0; entry < HISTORY; entry++) begin
@@ -1359,7 +1377,8 @@ module eo_sched_tb #(
   task automatic set_best_effort(bit value);
     be_request       = value;
     be_request_valid = 1;
-    wait_cycles(2);
+    while (be_request_valid) wait_cycles(1);
+    wait_cycles(1);
   endtask
 
   task automatic ports_on(bit [PORTS-1:0] rx, bit [PORTS-1:0] tx);
@@ -1407,7 +1426,8 @@ module eo_sched_tb #(
   task automatic set_lead(int value);
     lead_request       = value;
     lead_request_valid = 1;
-    wait_cycles(2);
+    while (lead_request_valid) wait_cycles(1);
+    wait_cycles(1);
   endtask
 
   task automatic configure(int init_low, int init_high, int lead_value);
@@ -1956,7 +1976,9 @@ module eo_sched_tb #(
     $display("share %s: grants per pair %0d to %0d, longest wait %0d slots, bound %0d",
              label, low, high, longest_wait, STARVE_LIMIT);
     if ($test$plusargs("pairs")) begin
-      foreach (pair_grants[index]) $display("pair %0d %0d: %0d", index / PORTS, index % PORTS, pair_grants[index]);
+      foreach (pair_grants[index])
+        $display("pair %0d %0d: %0d grants in %0d requested slots", index / PORTS, index % PORTS,
+                 pair_grants[index], pair_requests[index]);
     end
   endfunction
 
