@@ -1259,8 +1259,11 @@ Run                    Size   Slots  Stimulus
                                      steps of 2^15 (refused) and 2^15 - 1 (clamped),
                                      the long queue then receiving grants, then
                                      random faults
-``flight_1``           full   4,000  Random BE_RESETs with grants in flight and no
-                                     credit fault, after which no ``credit_error``
+``flight_1``           full   4,000  Random BE_RESETs, half of them in the cycle
+                                     before the refunds of T(t) + 43, with grants in
+                                     flight, half of the cells absent and no credit
+                                     fault. Some must take effect with
+                                     a refund of their port, and no ``credit_error``
                                      may occur. Then a BE_RESET of output 2 with its
                                      egress credits held, after which the pool and
                                      the cells owed must add up to CREDIT_INIT and

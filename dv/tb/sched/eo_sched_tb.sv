@@ -172,6 +172,7 @@ module eo_sched_tb #(
   int               init_port_queue[$];
   int               init_value_queue[$];
   int               be_reset_queue[$];
+  longint           be_reset_hold;
   bit               be_request_valid;
   bit               be_request;
   bit               lead_request_valid;
@@ -939,6 +940,7 @@ module eo_sched_tb #(
         card_dirty[index] = 1;
       end
       2: if (!reference.credit_waiting[port]) begin
+        owed_taint[port] = 1;
         credit_on    = 1;
         credit_value = wrap(longint'(reference.credit_base[port]) - rng.range(1, HALF_RANGE));
       end
@@ -966,6 +968,7 @@ module eo_sched_tb #(
         end
       end
       5: if (!reference.waiting[index] && !reference.credit_waiting[port]) begin
+        owed_taint[port] = 1;
         request_on    = 1;
         credit_on     = 1;
         request_value = wrap(longint'(reference.req[index]) - rng.range(1, HALF_RANGE));
@@ -1052,8 +1055,12 @@ module eo_sched_tb #(
         end
       end
     end
-    if (be_reset_rate > 0 && rng.chance(be_reset_rate))
+    // Half of the random resets are pulsed in cycle 2, so they take effect in
+    // cycle 3 together with the refunds of T(t) + 43
+    if (be_reset_rate > 0 && rng.chance(be_reset_rate)) begin
       be_reset_queue.push_back(int'(rng.below(PORTS)));
+      be_reset_hold = now + (rng.chance(512) ? 2 : longint'(rng.below(8)));
+    end
   endfunction
 
   function automatic void set_port(int port, bit rx, bit tx);
@@ -1115,7 +1122,8 @@ module eo_sched_tb #(
       pool_activity[port]    = now;
       post(EV_INIT, port, 0, level_value, 1);
     end
-    if (be_reset_queue.size() > 0 && set_allowed(be_reset_queue[0]) && access_free()) begin
+    if (be_reset_queue.size() > 0 && set_allowed(be_reset_queue[0]) && access_free() &&
+        now >= be_reset_hold) begin
       port        = be_reset_queue.pop_front();
       last_access = now;
       ctrl_bus.be_reset[port] = 1'b1;
@@ -1257,6 +1265,7 @@ module eo_sched_tb #(
     lead_request_valid = 0;
     level_port         = -1;
     last_access        = -100;
+    be_reset_hold      = -100;
     port_request_valid = 0;
     occupancy.delete();
     for (int entry = 0; entry < HISTORY; entry++) begin
@@ -1699,9 +1708,9 @@ module eo_sched_tb #(
     arrival_rate  = 24;
     burst_max     = 4;
     lost_rate     = 10;
-    absent_rate   = 20;
+    absent_rate   = 512;
     toggle_rate   = 2;
-    be_reset_rate = 60;
+    be_reset_rate = 80;
     make_calendar(1);
     configure(4, 40, int'(rng.range(GRANT_LEAD_MIN, GRANT_LEAD_MAX)));
     traffic_on = 1;
@@ -1712,9 +1721,10 @@ module eo_sched_tb #(
     lost_rate     = 0;
     absent_rate   = 0;
     drain_ring();
-    $display("random phase: %0d BE_RESETs, %0d with grants in flight, %0d credit errors",
-             flight_resets, reference.busy_resets, credit_errors);
+    $display("random phase: %0d BE_RESETs, %0d with grants in flight, %0d with a refund, %0d credit errors",
+             flight_resets, reference.busy_resets, reference.refund_resets, credit_errors);
     if (reference.busy_resets == 0) fail("no BE_RESET met a grant in flight");
+    if (reference.refund_resets == 0) fail("no BE_RESET took effect with a refund of its port");
     if (credit_errors != 0)
       fail($sformatf("%0d credit_error pulses with no credit fault sent", credit_errors));
 

@@ -149,6 +149,7 @@ package eo_sched_tb_pkg;
     int          reset_flight[];
     int          reset_pool[];
     int          busy_resets;
+    int          refund_resets;
 
     function new(int ports_value);
       ports           = ports_value;
@@ -312,6 +313,11 @@ package eo_sched_tb_pkg;
                                          credit_init[update.port] - reset_flight[update.port] : 0;
           reset_pool[update.port]      = pool[update.port];
           if (reset_flight[update.port] > 0) busy_resets++;
+          foreach (pending[k]) begin
+            if (pending[k].kind == EV_REFUND && pending[k].port == update.port &&
+                pending[k].effective == update.effective)
+              refund_resets++;
+          end
           credit_waiting[update.port]  = 1;
           reset_in_window[update.port] = 1;
           for (int output_port = 0; output_port < ports; output_port++)
