@@ -1329,9 +1329,9 @@ a grant, against the bound of 2 x PORTS slots.
 ======================== ======= ======== ================ ==== =====
 Run                      Verdict Grants   Share            Wait Bound
 ======================== ======= ======== ================ ==== =====
-``random_1``             PASS    91,520   10 to 203        26   64
-``random_2``             PASS    108,959  29 to 218        27   64
-``random_3``             PASS    94,480   13 to 217        25   64
+``random_1``             PASS    91,810   11 to 199        26   64
+``random_2``             PASS    98,783   30 to 206        28   64
+``random_3``             PASS    96,054   1 to 200         25   64
 ``line_card_1``          PASS    100,856  3 to 246         9    64
 ``lead_min_1``           PASS    94,534   2 to 256         9    64
 ``lead_max_1``           PASS    94,156   7 to 233         8    64
@@ -1340,41 +1340,43 @@ Run                      Verdict Grants   Share            Wait Bound
 ``ports_1``              PASS    97,989   35 to 230        12   64
 ``reset_1``              PASS    32,668   9 to 71          12   64
 ``errors_1``             PASS    63,432   15 to 147        12   64
-``flight_1``             PASS    27,868   2 to 84          12   64
+``flight_1``             PASS    27,624   2 to 84          12   64
 ``ring_edge_1``          PASS    15,881   1 to 35          11   64
 ``no_calendar_1``        PASS    29,771   5 to 56          39   64
-``proof_random_1``       PASS    26,527   581 to 2,390     7    8
-``proof_random_2``       PASS    20,311   353 to 2,353     6    8
+``proof_random_1``       PASS    26,455   543 to 2,632     7    8
+``proof_random_2``       PASS    19,958   583 to 2,219     7    8
 ``proof_line_card_1``    PASS    3,414    0 to 289         3    8
 ``proof_contention_1``   PASS    21,067   510 to 3,009     7    8
 ``proof_best_effort_1``  PASS    4,285    97 to 1,142      7    8
 ``proof_reset_1``        PASS    2,687    0 to 365         3    8
 ``proof_errors_1``       PASS    3,628    0 to 1,071       3    8
-``proof_flight_1``       PASS    4,489    0 to 411         3    8
+``proof_flight_1``       PASS    4,336    0 to 419         3    8
 ``proof_outage_1``       PASS    65,071   21 to 12,337     7    8
 ``proof_ring_edge_1``    PASS    2,773    0 to 281         3    8
 ``proof_frame_load_1``   PASS    8,269    0 to 693         3    8
 ``proof_no_calendar_1``  PASS    5,730    177 to 494       7    8
 ======================== ======= ======== ================ ==== =====
 
-With both builds in place, ``make -j 2 sched-test`` ran the 26 runs in
-138 s on a shared machine. The contention runs reach a wait of
-2 x PORTS - 1 slots, the longest the arbiter allows. Every pair without a grant in
-the proof-size runs with a share from 0 was never requested, as the request
-count that ``+pairs`` prints shows.
+With both builds in place, ``make -j 2 sched-test`` ran the 26 runs in 142 s
+on a shared machine. The contention runs reach a wait of 2 x PORTS - 1
+slots, the longest the arbiter allows. Every pair without a grant in the
+proof-size runs with a share from 0 was never requested, as the request count
+that ``+pairs`` prints shows.
 
-The random phase of ``flight_1`` made 124 BE_RESETs, 118 of them with grants
-in flight, and ``proof_flight_1`` made 205, 172 with grants in flight. The
-held reset found 3 grants in flight at the full size and 4 at the proof size,
-and the saturated reset found 6 against a CREDIT_INIT of 3 in both. The
-outage in ``proof_outage_1`` ended with a credit step of exactly 32,767.
+The random phase of ``flight_1`` made 155 BE_RESETs, 145 of them with grants
+in flight and 5 in the cycle of a refund of their port. ``proof_flight_1``
+made 317, with 259 and 10. The held reset found 3 grants in flight at the
+full size and 4 at the proof size, and the saturated reset found 6 against a
+CREDIT_INIT of 3 in both. The outage in ``proof_outage_1`` ended with a
+credit step of exactly 32,767.
 
-Seven runs were also made on the design before the grants in flight were
-added, and all of them failed. ``flight_1``, ``proof_flight_1`` and
-``proof_random_1`` found the pool loaded with CREDIT_INIT at a BE_RESET with
-grants in flight. ``proof_ring_edge_1``, ``proof_frame_load_1``,
-``proof_no_calendar_1`` and ``proof_outage_1`` found ``ring_empty`` set inside
-the window up to T(t) + 48. The other runs were not made on that design.
+An earlier version of the new runs was also made on the design before the
+grants in flight were added, and the seven runs tried all failed.
+``flight_1``, ``proof_flight_1`` and ``proof_random_1`` found the pool loaded
+with CREDIT_INIT at a BE_RESET with grants in flight. ``proof_ring_edge_1``,
+``proof_frame_load_1``, ``proof_no_calendar_1`` and ``proof_outage_1`` found
+``ring_empty`` set inside the window up to T(t) + 48. The other runs were not
+made on that design.
 
 Two earlier failures on the current design were resolved as follows. The
 ``random`` runs stopped on the checker's assertion that a pool never falls
