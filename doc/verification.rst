@@ -1272,9 +1272,10 @@ Run                    Size   Slots  Stimulus
                                      CREDIT_INIT 3 and a BE_RESET with more grants in
                                      flight than that, which must load zero
 ``ring_edge_1``        full   2,400  Eight rounds with every pair backlogged. Each
-                                     writes CREDIT_INIT of every port from the first
-                                     cycle of ``ring_empty`` after the last grant,
-                                     outputs of that grant first. The last grant is
+                                     writes CREDIT_INIT of every port, two cycles
+                                     apart, from the first cycle of ``ring_empty``
+                                     after the last grant, outputs of that grant
+                                     first. The last grant is
                                      refunded in T(t) + 43, or in odd rounds
                                      forwarded to an output disabled in T(t) + 40 and
                                      refunded in T(t) + 48. No ``credit_error`` may
