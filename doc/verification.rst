@@ -157,9 +157,11 @@ End                  Bound          Reason
 ==================== ============== ==============================================
 Earliest completion  1,336 cycles   1,008 shadow writes at six per slot, less one
                                     slot for a start in mid-slot
-Latest completion    300,000        Test limit, far below the 4,000,000 of the
-                                    target, so the cases stay short. A longer
-                                    run fails the case
+Latest completion    60,000         Test limit, about twice the longest run of
+                                    ``make engine-spacing`` (30,857 cycles) and
+                                    far below the 4,000,000 of the target, which
+                                    the schedule unit testbench measures. A
+                                    longer run fails the case
 Demand error         irqwait limit  Not specified, so the case sets it (8,192
                                     cycles in ``engine_demand_error``)
 Abort                100,000        Settle limit of the engine testbench
@@ -169,7 +171,7 @@ While the engine is busy, ENGINE_STATUS reads BUSY and the bits of the last
 run are known only where they were clear, because the specification does not
 say whether START clears them. Every shadow row that the run changes is
 unknown from START to completion, and it stays unknown after an abort.
-ENGINE_CYCLES is checked only to lie below 2^19, which holds for any run
+ENGINE_CYCLES is checked only to lie below 2^16, which holds for any run
 within the limit.
 
 START is written in an exact cycle after the slowest legal completion of the
@@ -181,7 +183,7 @@ after the one that holds the scheduler position of the latest possible arm
 decision, so the arm is accepted for any completion cycle and leaves at least
 one frame before the cut-off. The stimulus gives the latest decision, the
 cut-off and the margin in a comment. A case that switches to an engine
-calendar therefore runs for more than 300,000 cycles.
+calendar therefore runs for more than 60,000 cycles after START.
 
 The audit of section 7 rebuilds the calendar of an accepted START from the
 accepted DEMAND writes with the schedule engine reference model, and an
@@ -376,7 +378,7 @@ Case                     Sizes      Checks                                      
                                     re-baselines the GR refresh of input 2
 ``engine_switch``        full       Random full demand (seed 7) written through DEMAND,
                                     START, ENGINE_DONE by ``irqwait``, ENGINE_STATUS,
-                                    PERM_COUNT, ENGINE_CYCLES below 2^19 and
+                                    PERM_COUNT, ENGINE_CYCLES below 2^16 and
                                     SHADOW_VALID read, arm after the latest
                                     completion, two frames on the engine calendar
 ``engine_full_port``     full       Directed ``full_port`` demand (input 5 to output 9
@@ -412,10 +414,10 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ``port_reset``           25,712     1,951     0        11,157   12,802   1,157
 ``rst_n``                44,659     3,625     1        14,942   25,218   1,632
 ``registers``            18,520     1,802     62       4,953    9,671    0
-``engine_switch``        4,046,928  1,068     0        60,882   12,230   1,184
-``engine_full_port``     4,039,256  1,066     0        1,665    35,231   0
+``engine_switch``        106,576    1,068     0        60,882   12,230   1,184
+``engine_full_port``     98,904     1,066     0        1,669    35,227   0
 ``engine_demand_error``  72,528     3,870     2        134,481  91,823   0
-``engine_busy_rules``    4,145,752  1,084     6        34,272   2,624    0
+``engine_busy_rules``    205,400    1,084     6        34,272   2,624    0
 ``counters_rate``        43,816     3,036     0        64,503   46,953   0
 ``counters_clear``       37,744     2,801     0        53,356   33,812   0
 ``interrupts``           20,568     1,671     2        9,804    8,660    0

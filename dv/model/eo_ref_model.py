@@ -106,14 +106,15 @@ ERROR_INDEX_MASK      = 0x3F << ERROR_INDEX_SHIFT
 # is given back for a start in mid-slot). A demand error and the end of an
 # abort have no bound of their own. A demand error is bounded by the limit
 # of the irqwait that follows it, and an abort by the settle limit of the
-# schedule unit testbench. The cases allow a completing run 300,000 cycles,
-# far below the 4,000,000 of the target, to keep each case to a few hundred
-# thousand cycles. A longer run fails the case, and the target itself is
-# measured by the schedule unit testbench.
+# schedule unit testbench. The cases allow a completing run 60,000 cycles,
+# about twice the longest run of the schedule unit testbench (30,857 cycles
+# over 200 full matrices) and far below the 4,000,000 of the target. A
+# longer run fails the case, and the target itself is measured by the
+# schedule unit testbench.
 
 ENGINE_WRITES_PER_SLOT = 6
 ENGINE_RUN_MIN         = (-(-1008 // ENGINE_WRITES_PER_SLOT) - 1) * SLOT_CYCLES
-ENGINE_RUN_LIMIT       = 300_000
+ENGINE_RUN_LIMIT       = 60_000
 ENGINE_ABORT_LIMIT     = 100_000
 ENGINE_CYCLES_ZERO     = ~((1 << ENGINE_RUN_LIMIT.bit_length()) - 1) & 0xFFFFFFFF
 ENGINE_INTERRUPTS      = {"done": INT_ENGINE_DONE, "demand_error": INT_DEMAND_ERROR}
