@@ -10,7 +10,8 @@ TB_DIR        := dv/tb
 TB_SOURCES    := $(TB_DIR)/eo_tb_pkg.sv $(TB_DIR)/eo_tb_top.sv
 TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv \
                  $(TB_DIR)/eo_be_line_card.sv $(TB_DIR)/eo_be_scoreboard.sv
-TB_INCLUDES   += $(TB_DIR)/eo_regs_map.sv $(TB_DIR)/eo_counter_monitor.sv $(TB_DIR)/eo_irq_monitor.sv
+TB_INCLUDES   += $(TB_DIR)/eo_regs_map.sv $(TB_DIR)/eo_counter_monitor.sv $(TB_DIR)/eo_irq_monitor.sv \
+                 $(TB_DIR)/eo_request_tracker.sv
 TB_DPI        := $(TB_DIR)/eo_regs_dpi.c
 TB_REGS_H     := sw/eo_regs.h
 TB_RTL_LIST   ?= rtl/eo_top.f

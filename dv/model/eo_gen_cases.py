@@ -31,6 +31,8 @@ WORST_ACCESS        = 2 + model.ACCESS_LIMIT
 ARM_MARGIN_CYCLES   = 256
 ARM_MARGIN_SHARE    = 8
 
+BEST_EFFORT_COUNTERS = ("UNUSED_GRANT", "REQUEST_ERROR")
+
 # ============================================================================
 # Case builder
 # ============================================================================
@@ -426,6 +428,7 @@ class CaseBuilder:
             self.read(model.REG_CREDIT_POOL + 4 * port, value=pool,
                       cycle=quiet if not port else 0,
                       label="pools back to CREDIT_INIT" if not port else "")
+        self.read_counters(BEST_EFFORT_COUNTERS, label="best-effort counters after the quiet point")
         return quiet
 
     def queue(self, port, output, cycle, count):
@@ -449,6 +452,38 @@ class CaseBuilder:
     def quiet(self, cycle):
         self.epoch.quiet = cycle
         self.epoch.records.append(f"quiet {cycle}")
+
+    def skip_grants(self, port, cycle, count):
+        """The line card leaves its next count grants from cycle on unused."""
+        self.epoch.records.append(f"skip {port} {cycle} {count}")
+
+    def fault(self, port, cycle, kind):
+        """The next good header of the line card from cycle on carries a faulty count.
+
+        kind is back (request count 1,000 behind), lead (request count 40,000
+        ahead of the known grant count), credit (credit count 1,000 behind) or
+        both (back and credit in one header).
+        """
+        if kind not in ("back", "lead", "credit", "both"):
+            raise ValueError(f"{self.name}: fault kind {kind}")
+        self.epoch.records.append(f"fault {port} {cycle} {kind}")
+
+    def tally(self, port, counter, count):
+        """Events of one counter that the case makes, port None for the sum."""
+        if counter not in model.COUNTER_NAMES:
+            raise ValueError(f"{self.name}: counter {counter}")
+        where = "all" if port is None else port
+        self.epoch.records.append(f"tally {where} {counter} {count}")
+
+    def read_counters(self, names, cycle=0, label=""):
+        """One read of each named counter of every port, checked by the counter monitor."""
+        first = True
+        for port in range(self.sizes.ports):
+            for name in names:
+                index = model.COUNTER_NAMES.index(name)
+                self.read(model.REG_COUNTER + 64 * port + 4 * index, mask=0,
+                          cycle=cycle if first else 0, label=label if first else "")
+                first = False
 
     def be_traffic(self, first, last, rows, errors=None):
         """TDM cells in reserved input slots and best-effort slots elsewhere.

@@ -8,6 +8,11 @@ class eo_be_line_card extends eo_line_card;
   localparam int LEAD_MIN      = 2;
   localparam int LEAD_MAX      = 57;
 
+  // Faulty counts sent on purpose: a step back of the request or credit
+  // count, and a request count that leads the grant count by 2^15 or more
+  localparam int FAULT_STEP    = 1000;
+  localparam int FAULT_LEAD    = 40000;
+
   int          ports;
   int          slots;
   bit          enabled;
@@ -36,11 +41,16 @@ class eo_be_line_card extends eo_line_card;
   bit          tx_error_armed;
   window_t     overrun;
   int          rebaseline_until;
+  window_t     skip;
+  int          skip_left;
+  be_fault_t   faults[$];
 
   // Statistics
   int          cells_sent;
   int          lost_found;
   int          lost_injected;
+  int          skipped;
+  int          faults_sent;
 
   // Completed sends, taken by the scoreboard
   be_departure_t sent[$];
@@ -76,9 +86,14 @@ class eo_be_line_card extends eo_line_card;
     tx_error_armed = 0;
     overrun        = '{first: -1, last: -1};
     rebaseline_until = -1;
+    skip           = '{first: -1, last: -1};
+    skip_left      = 0;
+    faults.delete();
     cells_sent     = 0;
     lost_found     = 0;
     lost_injected  = 0;
+    skipped        = 0;
+    faults_sent    = 0;
   endfunction
 
   // ==========================================================================
@@ -154,9 +169,23 @@ class eo_be_line_card extends eo_line_card;
                                      port, output_port, slot_index));
     end else if (grants.exists(slot_index)) begin
       eo_log::error(cycle, $sformatf("input %0d: second grant for slot %0d", port, slot_index));
+    end else if (skip_left > 0 && cycle >= skip.first) begin
+      // The slot goes out idle and the cell is requested again
+      skip_left--;
+      skipped++;
+      requested[output_port]++;
     end else begin
       grants[slot_index] = output_port;
     end
+  endfunction
+
+  function void arm_skip(window_t window);
+    skip      = window;
+    skip_left = window.last;
+  endfunction
+
+  function void add_fault(be_fault_t fault);
+    faults.push_back(fault);
   endfunction
 
   function void refresh(int cycle, int output_port, int count);
@@ -258,9 +287,23 @@ class eo_be_line_card extends eo_line_card;
     fields.count   = report_count(output_port, cycle);
     fields.credit  = egress_cells % COUNT_MODULUS;
     fields.lead    = 0;
+    if (!current.bad_crc && faults.size() > 0 && faults[0].cycle <= cycle) begin
+      be_fault_t fault;
+      fault = faults.pop_front();
+      faults_sent++;
+      if (fault.kind == FAULT_KIND_BACK || fault.kind == FAULT_KIND_BOTH) begin
+        fields.count = (fields.count + COUNT_MODULUS - FAULT_STEP) % COUNT_MODULUS;
+      end
+      if (fault.kind == FAULT_KIND_LEAD) begin
+        fields.count = (grants_seen[output_port] + FAULT_LEAD) % COUNT_MODULUS;
+      end
+      if (fault.kind == FAULT_KIND_CREDIT || fault.kind == FAULT_KIND_BOTH) begin
+        fields.credit = (egress_cells + COUNT_MODULUS - FAULT_STEP) % COUNT_MODULUS;
+      end
+    end
     current.header = pack_header(fields);
     if (current.bad_crc) current.header[15:0] = ~current.header[15:0];
-    else credits_reported = egress_cells;
+    else if (fields.credit == egress_cells % COUNT_MODULUS) credits_reported = egress_cells;
   endfunction
 
   // ==========================================================================

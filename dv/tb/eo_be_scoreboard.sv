@@ -14,8 +14,9 @@ class eo_be_scoreboard;
   int              beats;
   int              slots;
   bit              active;
-  eo_be_line_card  cards[];
-  eo_tx_checker    tx_checker;
+  eo_be_line_card    cards[];
+  eo_tx_checker      tx_checker;
+  eo_counter_monitor counters;
 
   // Grants seen at the transmit pins, by output and departure cycle
   int              granted[longint];
@@ -44,6 +45,8 @@ class eo_be_scoreboard;
   int              held_drops;
   int              total_cells;
   int              total_refunds;
+  int              hidden_inputs[$];
+  int              hidden_total;
 
   function new(int port_count, int cell_beats, int frame_slots, eo_tx_checker monitor);
     ports      = port_count;
@@ -97,6 +100,8 @@ class eo_be_scoreboard;
     held_drops    = 0;
     total_cells   = 0;
     total_refunds = 0;
+    hidden_total  = 0;
+    hidden_inputs.delete();
   endfunction
 
   // A best-effort reset gives the pool back whatever is in flight, so the
@@ -143,7 +148,10 @@ class eo_be_scoreboard;
     if (beat == 0) begin
       receiving[port] = 0;
       if (valid) take_header(cycle, port, data);
-      else pointer_known[port] = 0;
+      else begin
+        pointer_known[port] = 0;
+        if (counters.grant_hidden(cycle, port)) hidden_inputs.push_back(port);
+      end
       settle(cycle, port);
     end else if (receiving[port] && beat < beats) begin
       beat_t expected;
@@ -177,6 +185,28 @@ class eo_be_scoreboard;
     granted.delete(slot);
     refunds[port]++;
     total_refunds++;
+    counters.unused_grant(cycle, port, 1);
+  endfunction
+
+  // A hidden grant may name any output left without a visible grant in its
+  // slot, and each of them may count one unused grant
+  function void close_cycle(int cycle);
+    int departure;
+    if (!active || cycle % CYCLES_PER_SLOT != 0) return;
+    departure = cycle + (counters.grant_lead + 6) * CYCLES_PER_SLOT;
+    while (hidden_inputs.size() > 0) begin
+      void'(hidden_inputs.pop_front());
+      hidden_total++;
+      for (int output_port = 0; output_port < ports; output_port++) begin
+        expect_kind_e kind;
+        if (granted.exists(key(output_port, departure))) continue;
+        if (tx_checker.kind_at(output_port, departure, kind) && kind != EXPECT_BE &&
+            kind != EXPECT_OFF && kind != EXPECT_ANY) begin
+          continue;
+        end
+        counters.unused_grant(departure, output_port, 0);
+      end
+    end
   endfunction
 
   // A port reset clears the deskew tags of its input, and the input drops
@@ -307,6 +337,7 @@ class eo_be_scoreboard;
       eo_log::error(cycle, $sformatf("input %0d: grant to output %0d", input_port, output_port));
       return;
     end
+    counters.grant_seen(cycle, input_port, output_port);
     if (tx_checker.kind_at(output_port, departure, kind) && kind != EXPECT_BE &&
         kind != EXPECT_ANY && kind != EXPECT_OFF) begin
       eo_log::error(cycle, $sformatf("input %0d: grant to output %0d, which is reserved in slot %0d",
@@ -363,6 +394,7 @@ class eo_be_scoreboard;
   function void finish_epoch(int cycle);
     int lost_found;
     int lost_injected;
+    int skipped;
     if (!active) return;
     for (int p = 0; p < ports; p++) settle(cycle - cycle % CYCLES_PER_SLOT, p);
     foreach (granted[slot]) begin
@@ -377,8 +409,10 @@ class eo_be_scoreboard;
       lost_found    += cards[p].lost_found;
       lost_injected += cards[p].lost_injected;
     end
-    $display("best effort: %0d cells delivered, %0d grants refunded, %0d cells dropped by a port reset, %0d grants corrupted, %0d re-requested",
-             total_cells, total_refunds, held_drops, lost_injected, lost_found);
+    skipped = 0;
+    foreach (cards[p]) skipped += cards[p].skipped;
+    $display("best effort: %0d cells delivered, %0d grants refunded, %0d cells dropped by a port reset, %0d grants corrupted, %0d grants left unused, %0d re-requested, %0d grants hidden by a port going off",
+             total_cells, total_refunds, held_drops, lost_injected, skipped, lost_found, hidden_total);
     foreach (measures[m]) begin
       real fill;
       fill = measures[m].capacity > 0 ? 100.0 * measured[m] / measures[m].capacity : 0.0;

@@ -27,14 +27,22 @@ class eo_counter_monitor;
     CLASS_RX,
     CLASS_TX,
     CLASS_MISSING,
-    CLASS_NONE,
+    CLASS_GRANT,
+    CLASS_REQUEST,
     CLASSES
   } latency_class_e;
 
   // Count cycle of an event, from its cycle at the pins. Receive events take
   // the cycle of the header beat or of the missing beat of a gap, transmit
   // events and MISSING the first cycle of the departure slot.
-  static int COUNT_DELAY[CLASSES] = '{2, 0, -5, 0};
+  static int COUNT_EARLY[CLASSES] = '{2, 0, -5, -8, 0};
+  static int COUNT_LATE[CLASSES]  = '{2, 0, -5, 40, 64};
+
+  // The count cycles of UNUSED_GRANT and REQUEST_ERROR are not specified.
+  // An unused grant is placed at the first cycle of its departure slot at
+  // the output, between its two refund cycles T(t) + 43 and T(d), and a
+  // request error at beat 0 of its header at the receive pins. Each may be
+  // counted anywhere in the window above, and a read near one gives a range.
 
   // A read that completes in cycle c returns the events counted in cycle
   // c - READ_DELAY or earlier
@@ -90,6 +98,9 @@ class eo_counter_monitor;
   int unsigned start_bit;
   int unsigned reserved_bit;
   int unsigned select_mask;
+  int unsigned be_reset_bit;
+  int unsigned grant_lead_address;
+  int unsigned grant_lead_mask;
 
   // Register state as written, applied in the cycle after completion
   int unsigned ctrl;
@@ -101,6 +112,11 @@ class eo_counter_monitor;
   int unsigned pending_ctrl;
   int unsigned pending_port_ctrl[];
   int          pending_frame;
+  int          grant_lead;
+  int          schedulable_until[];
+  bit          grants_tracked;
+  eo_request_tracker requests;
+  tally_t      tallies[$];
 
   // Calendar mirror, -1 where the content is unknown
   int          cal_data[];
@@ -120,7 +136,6 @@ class eo_counter_monitor;
   int          track_last[];
   int          track_entry[];
   bit          rx_unknown[];
-  bit          header_updates[];
   int          release_cycle[];
   int          last_header[];
 
@@ -139,6 +154,9 @@ class eo_counter_monitor;
   int          count_low[CLASSES];
   int          count_high[CLASSES];
   bit          count_seen[CLASSES];
+  int          best_effort_reads;
+  int          best_effort_exact;
+  int          tallies_checked;
 
   localparam int XBAR_DELAY_SLOTS = 6;
   localparam int HUNT    = 0;
@@ -177,6 +195,9 @@ class eo_counter_monitor;
     start_bit            = header_constant("EO_ENGINE_CTRL_START_MASK");
     reserved_bit         = header_constant("EO_CAL_BYTE_RESERVED_MASK");
     select_mask          = header_constant("EO_CAL_BYTE_SELECT_MASK");
+    be_reset_bit         = header_constant("EO_PORT_CTRL_BE_RESET_MASK");
+    grant_lead_address   = header_constant("EO_GRANT_LEAD");
+    grant_lead_mask      = header_constant("EO_GRANT_LEAD_G_MASK");
     if (header_constant("EO_NUM_COUNTERS") != COUNTER_KINDS) begin
       eo_log::fatal("register header counts a different number of counters");
     end
@@ -207,14 +228,18 @@ class eo_counter_monitor;
     track_last        = new[ports];
     track_entry       = new[ports];
     rx_unknown        = new[ports];
-    header_updates    = new[ports];
     release_cycle     = new[ports];
     last_header       = new[ports];
     events            = new[ports];
     last_clear        = new[ports];
+    schedulable_until = new[ports];
+    requests          = new(ports);
 
     reads_checked       = 0;
     reads_unchecked     = 0;
+    best_effort_reads   = 0;
+    best_effort_exact   = 0;
+    tallies_checked     = 0;
     first_cycle_headers = 0;
     foreach (delay_seen[k]) delay_seen[k] = 0;
     foreach (count_seen[k]) count_seen[k] = 0;
@@ -238,7 +263,8 @@ class eo_counter_monitor;
       RX_GOOD, RX_CRC_ERROR, RX_DROP, DELINEATION_LOSS: return CLASS_RX;
       TX_DATA, TX_IDLE:                                 return CLASS_TX;
       MISSING:                                          return CLASS_MISSING;
-      default:                                          return CLASS_NONE;
+      UNUSED_GRANT:                                     return CLASS_GRANT;
+      default:                                          return CLASS_REQUEST;
     endcase
   endfunction
 
@@ -246,11 +272,15 @@ class eo_counter_monitor;
   // Epochs
   // ==========================================================================
 
-  function void start_epoch();
-    ctrl          = 0;
-    frame_offset  = 0;
-    switch_frame  = 0;
-    be_enabled    = 0;
+  function void start_epoch(bit closed_loop, tally_t epoch_tallies[$]);
+    ctrl           = 0;
+    frame_offset   = 0;
+    switch_frame   = 0;
+    be_enabled     = 0;
+    grant_lead     = int'(header_constant("EO_GRANT_LEAD_RESET"));
+    grants_tracked = closed_loop;
+    tallies        = epoch_tallies;
+    requests.start_epoch();
     pending_cycle = NEVER;
     shadow        = 0;
     switches.delete();
@@ -265,8 +295,8 @@ class eo_counter_monitor;
       bad_run[p]        = 0;
       tracking[p]       = 0;
       rx_unknown[p]     = 0;
-      header_updates[p] = 0;
       release_cycle[p]  = NEVER;
+      schedulable_until[p] = NEVER;
       for (int e = 0; e < 4; e++) entry_valid[p][e] = 0;
       for (int k = 0; k < COUNTER_KINDS; k++) begin
         events[p][k].delete();
@@ -296,7 +326,18 @@ class eo_counter_monitor;
            (port_ctrl[port] & port_reset) == 0;
   endfunction
 
+  function bit schedulable(int port);
+    return rx_active(port) && (port_ctrl[port] & tx_enable) != 0;
+  endfunction
+
   function void apply_pending(int cycle);
+    update_enables(cycle);
+    for (int p = 0; p < ports; p++) begin
+      if (schedulable(p)) schedulable_until[p] = cycle;
+    end
+  endfunction
+
+  function void update_enables(int cycle);
     if (pending_cycle != cycle) return;
     pending_cycle = NEVER;
     ctrl          = pending_ctrl;
@@ -378,7 +419,15 @@ class eo_counter_monitor;
       pending_cycle = cycle + 1;
       if (address == ctrl_address) pending_ctrl = wdata;
       else if (address == frame_load_address) pending_frame = int'(wdata & frame_mask);
-      else pending_port_ctrl[port_ctrl_port[address]] = wdata;
+      else begin
+        pending_port_ctrl[port_ctrl_port[address]] = wdata & ~be_reset_bit;
+        if ((wdata & be_reset_bit) != 0) requests.best_effort_reset(cycle + 1, port_ctrl_port[address]);
+      end
+      return;
+    end
+
+    if (address == grant_lead_address) begin
+      grant_lead = int'(wdata & grant_lead_mask);
       return;
     end
 
@@ -489,7 +538,7 @@ class eo_counter_monitor;
 
     add_event(port, RX_GOOD, cycle, 1);
     last_header[port] = cycle;
-    if (header[122] || header[121]) header_updates[port] = 1;
+    requests.header(cycle, port, header);
     cell_type = int'(header[127:124]);
     if (cell_type != 1 && cell_type != 2) begin
       if (cell_type != 0) add_event(port, RX_DROP, cycle, 1);
@@ -556,48 +605,107 @@ class eo_counter_monitor;
   endfunction
 
   // ==========================================================================
+  // Grants, from the best-effort scoreboard
+  // ==========================================================================
+
+  function void grant_seen(int departure, int input_port, int output_port);
+    requests.granted(departure, input_port, output_port, 0);
+  endfunction
+
+  // A grant decided while the input was schedulable, whose carrying cell did
+  // not leave because the port went off, is unknown at the pins
+  function bit grant_hidden(int departure, int input_port);
+    if (!be_enabled || schedulable_until[input_port] < departure - 18) return 0;
+    requests.granted(departure, input_port, 0, 1);
+    return 1;
+  endfunction
+
+  function void unused_grant(int cycle, int output_port, bit certain);
+    add_event(output_port, UNUSED_GRANT, cycle, certain);
+  endfunction
+
+  function void close_cycle(int cycle);
+    requests.advance(cycle - requests.GRANT_APPLY);
+  endfunction
+
+  // ==========================================================================
   // Read checks
   // ==========================================================================
   // Reads are checked at the end of the epoch, because transmit events are
   // counted before their cells reach the pins.
 
   function void finish_epoch();
+    requests.flush();
+    foreach (requests.errors[e]) begin
+      add_event(requests.errors[e].port, REQUEST_ERROR, requests.errors[e].pin, 1);
+    end
+    foreach (tallies[t]) check_tally(tallies[t]);
     foreach (reads[r]) check_read(reads[r]);
+  endfunction
+
+  // Event count that a case states for its own faults
+  function void check_tally(tally_t item);
+    int certain;
+    int possible;
+    certain  = 0;
+    possible = 0;
+    for (int p = 0; p < ports; p++) begin
+      if (item.port >= 0 && p != item.port) continue;
+      foreach (events[p][item.counter][i]) begin
+        possible++;
+        if (events[p][item.counter][i].certain) certain++;
+      end
+    end
+    tallies_checked++;
+    if (certain != item.count || possible != item.count) begin
+      eo_log::error(0, $sformatf("stim line %0d: %s of %s counted %0d%s events at the pins, the case makes %0d",
+                                 item.line, counter_name(item.counter),
+                                 item.port < 0 ? "every port" : $sformatf("port %0d", item.port),
+                                 certain, possible == certain ? "" : $sformatf(" to %0d", possible),
+                                 item.count));
+    end
   endfunction
 
   function bit checkable(read_t item);
     case (class_of(item.counter))
-      CLASS_RX:   return !rx_unknown[item.port];
-      CLASS_NONE: begin
-        if (item.counter == UNUSED_GRANT) return !be_enabled;
-        return !be_enabled && !header_updates[item.port];
-      end
-      default:    return 1;
+      CLASS_RX:      return !rx_unknown[item.port];
+      CLASS_GRANT:   return grants_tracked || !be_enabled;
+      CLASS_REQUEST: return !rx_unknown[item.port] && !requests.unknown[item.port];
+      default:       return 1;
     endcase
   endfunction
 
   function void check_read(read_t item);
-    int          delay;
-    int unsigned low;
-    int unsigned high;
+    latency_class_e kind;
+    int unsigned    low;
+    int unsigned    high;
 
     if (!checkable(item)) begin
       reads_unchecked++;
       return;
     end
-    delay = COUNT_DELAY[class_of(item.counter)];
-    low   = 0;
-    high  = 0;
+    kind = class_of(item.counter);
+    low  = 0;
+    high = 0;
     foreach (events[item.port][item.counter][i]) begin
       event_t item_event;
-      int     counted;
+      int     earliest;
+      int     latest;
       item_event = events[item.port][item.counter][i];
-      counted    = item_event.cycle + delay;
-      if (counted < item.cleared || counted > item.complete - READ_DELAY) continue;
+      earliest   = item_event.cycle + COUNT_EARLY[kind];
+      latest     = item_event.cycle + COUNT_LATE[kind];
+      if (latest < item.cleared || earliest > item.complete - READ_DELAY) continue;
       high++;
-      if (item_event.certain) low++;
+      if (item_event.certain && earliest >= item.cleared &&
+          latest <= item.complete - READ_DELAY) begin
+        low++;
+      end
     end
     reads_checked++;
+    if (kind == CLASS_GRANT || kind == CLASS_REQUEST) begin
+      best_effort_reads++;
+      if (low == high) best_effort_exact++;
+    end
     if (diagnose && item.cleared == NEVER) measure(item);
     if (diagnose && item.cleared != NEVER) measure_clear(item);
     if (item.value < low || item.value > high) begin
@@ -617,6 +725,7 @@ class eo_counter_monitor;
     int             high;
 
     kind = class_of(item.counter);
+    if (COUNT_EARLY[kind] != COUNT_LATE[kind]) return;
     foreach (events[item.port][item.counter][i]) begin
       if (!events[item.port][item.counter][i].certain) return;
       cycles.push_back(events[item.port][item.counter][i].cycle);
@@ -645,11 +754,12 @@ class eo_counter_monitor;
     int             high;
 
     kind = class_of(item.counter);
+    if (COUNT_EARLY[kind] != COUNT_LATE[kind]) return;
     foreach (events[item.port][item.counter][i]) begin
       event_t item_event;
       item_event = events[item.port][item.counter][i];
       if (!item_event.certain) return;
-      if (item_event.cycle + COUNT_DELAY[kind] + READ_DELAY <= item.complete) begin
+      if (item_event.cycle + COUNT_EARLY[kind] + READ_DELAY <= item.complete) begin
         cycles.push_front(item_event.cycle);
       end
     end
@@ -669,9 +779,11 @@ class eo_counter_monitor;
 
   function void summary();
     string names[CLASSES];
-    names = '{"receive", "transmit", "missing", "other"};
+    names = '{"receive", "transmit", "missing", "unused grant", "request error"};
     $display("counters: %0d reads checked, %0d not checked, %0d header beats in the first cycle after a port reset",
              reads_checked, reads_unchecked, first_cycle_headers);
+    $display("counters: %0d UNUSED_GRANT and REQUEST_ERROR reads checked, %0d of them exact, %0d event counts of the case checked",
+             best_effort_reads, best_effort_exact, tallies_checked);
     if (!diagnose) return;
     for (int k = 0; k < CLASSES; k++) begin
       if (delay_seen[k]) begin

@@ -153,6 +153,28 @@ package eo_tb_pkg;
     int    capacity;
   } be_measure_t;
 
+  typedef enum int {
+    FAULT_KIND_BACK,
+    FAULT_KIND_LEAD,
+    FAULT_KIND_CREDIT,
+    FAULT_KIND_BOTH
+  } fault_kind_e;
+
+  // Request or credit fault in the next good header of a line card
+  typedef struct {
+    int          port;
+    int          cycle;
+    fault_kind_e kind;
+  } be_fault_t;
+
+  // Events of one counter that a case makes on purpose, port -1 for the sum
+  typedef struct {
+    int port;
+    int counter;
+    int count;
+    int line;
+  } tally_t;
+
   class eo_epoch;
     int          reset_cycles;
     int          end_cycle;
@@ -165,6 +187,9 @@ package eo_tb_pkg;
     be_measure_t measures[$];
     window_t     be_resets[$];
     window_t     held[int];
+    window_t     skips[int];
+    be_fault_t   faults[$];
+    tally_t      tallies[$];
     int          quiet;
     // verilator lint_on UNUSEDSIGNAL
     int         delay[int];
@@ -442,8 +467,9 @@ package eo_tb_pkg;
   `include "eo_apb_driver.sv"
   `include "eo_tx_checker.sv"
   `include "eo_be_line_card.sv"
-  `include "eo_be_scoreboard.sv"
+  `include "eo_request_tracker.sv"
   `include "eo_counter_monitor.sv"
+  `include "eo_be_scoreboard.sv"
   `include "eo_irq_monitor.sv"
 
 endpackage

@@ -254,6 +254,38 @@ module eo_tb_top #(
                 last: int'(number(tokens[3], "stim", line))};
         end
 
+        "skip": begin
+          need_tokens(tokens, 4, "stim", line);
+          epoch.skips[port_number(tokens[1], "stim", line)] =
+              '{first: int'(number(tokens[2], "stim", line)),
+                last: int'(number(tokens[3], "stim", line))};
+        end
+
+        "fault": begin
+          be_fault_t fault;
+          need_tokens(tokens, 4, "stim", line);
+          fault.port  = port_number(tokens[1], "stim", line);
+          fault.cycle = int'(number(tokens[2], "stim", line));
+          case (tokens[3])
+            "back":   fault.kind = FAULT_KIND_BACK;
+            "lead":   fault.kind = FAULT_KIND_LEAD;
+            "credit": fault.kind = FAULT_KIND_CREDIT;
+            "both":   fault.kind = FAULT_KIND_BOTH;
+            default:  reject("stim", line, {"fault kind ", tokens[3]});
+          endcase
+          epoch.faults.push_back(fault);
+        end
+
+        "tally": begin
+          tally_t tally;
+          need_tokens(tokens, 4, "stim", line);
+          tally.port    = tokens[1] == "all" ? -1 : port_number(tokens[1], "stim", line);
+          tally.counter = int'(header_constant({"EO_CNT_", tokens[2]}));
+          tally.count   = int'(number(tokens[3], "stim", line));
+          tally.line    = line;
+          epoch.tallies.push_back(tally);
+        end
+
         "overrun": begin
           need_tokens(tokens, 4, "stim", line);
           epoch.overruns[port_number(tokens[1], "stim", line)] =
@@ -504,7 +536,9 @@ module eo_tb_top #(
       line_cards[p].delay   = epoch.delay.exists(p) ? epoch.delay[p] : 0;
       if (epoch.tx_errors.exists(p)) line_cards[p].arm_tx_error(epoch.tx_errors[p]);
       if (epoch.overruns.exists(p)) line_cards[p].overrun = epoch.overruns[p];
+      if (epoch.skips.exists(p)) line_cards[p].arm_skip(epoch.skips[p]);
     end
+    foreach (epoch.faults[f]) line_cards[epoch.faults[f].port].add_fault(epoch.faults[f]);
     foreach (epoch.queues[q]) line_cards[epoch.queues[q].port].add_queue(epoch.queues[q]);
 
     tx_checker.start_epoch(epoch.records, epoch.windows);
@@ -593,7 +627,7 @@ module eo_tb_top #(
 
   task automatic run_epoch(eo_epoch epoch);
     load_epoch(epoch);
-    counter_monitor.start_epoch();
+    counter_monitor.start_epoch(epoch.best_effort, epoch.tallies);
     irq_monitor.start_epoch(epoch.irq_checks);
     lanes_running = 1;
     lane_cycle    = 0;
@@ -627,11 +661,13 @@ module eo_tb_top #(
         counter_monitor.observe_rx(cycle, p, rx_valid[p], rx_data[p]);
         counter_monitor.observe_tx(cycle, p, tx_valid[p], tx_data[p]);
       end
+      be_board.close_cycle(cycle);
+      counter_monitor.close_cycle(cycle);
     end
+    be_board.finish_epoch(epoch.end_cycle);
     counter_monitor.finish_epoch();
     irq_monitor.finish_epoch(epoch.end_cycle);
     tx_checker.finish_epoch(epoch.end_cycle);
-    be_board.finish_epoch(epoch.end_cycle);
     apb_driver.finish(epoch.end_cycle);
   endtask
 
@@ -683,6 +719,7 @@ module eo_tb_top #(
     be_board   = new(PORTS, BEATS, SLOTS, tx_checker);
     foreach (line_cards[p]) be_board.cards[p] = line_cards[p];
     counter_monitor = new(PORTS, BEATS, SLOTS, CONTROL, $test$plusargs("counter_diag"));
+    be_board.counters = counter_monitor;
     irq_monitor     = new($test$plusargs("irq_trace"));
 
     total_cycles = IDLE_MARGIN;

@@ -41,6 +41,8 @@ def build(b):
 
     start = first + 2 * sizes.control
     last = start + MEASURED_FRAMES * sizes.slots - 1
+    b.read_counters(("UNUSED_GRANT", "REQUEST_ERROR"), cycle=(start + sizes.slots) * 8,
+                    label="best-effort counters under full load")
     b.be_traffic(sync, last + 8, rows)
     b.measure(start, last, rows)
     b.check(first - sizes.control, last)

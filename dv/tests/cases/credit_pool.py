@@ -35,4 +35,6 @@ def build(b):
     b.write(REG_PORT_CTRL + 8, PORT_RX_EN | PORT_TX_EN | PORT_BE_RESET,
             cycle=(first + 40) * 8 + 5, exact=True, label="best-effort reset of port 2")
     b.read(REG_CREDIT_POOL + 8, value=0)
+    b.read_counters(("UNUSED_GRANT", "REQUEST_ERROR"), cycle=(last + 8) * 8,
+                    label="request errors of the RV counts")
     b.finish()
