@@ -73,6 +73,7 @@ class CaseBuilder:
         self.frame_offset = 0
         self.grant_lead = model.GRANT_LEAD_RESET
         self.cal_mirror = [0] * sizes.data_words
+        self.be_reset_ports = set()
         return self.epoch
 
     def set_link(self, port, offset, delay):
@@ -424,10 +425,18 @@ class CaseBuilder:
         ring = (self.grant_lead + 6 + 2) * model.SLOT_CYCLES
         quiet = self.worst + ring + model.TX_PIN_CYCLE + 8 * model.SLOT_CYCLES
         self.quiet(quiet)
+
+        # After a best-effort reset under traffic the scoreboard gives the pool
         for port in range(self.sizes.ports):
-            self.read(model.REG_CREDIT_POOL + 4 * port, value=pool,
-                      cycle=quiet if not port else 0,
+            reset = port in self.be_reset_ports
+            self.read(model.REG_CREDIT_POOL + 4 * port, value=None if reset else pool,
+                      mask=0 if reset else 0xFFFFFFFF, cycle=quiet if not port else 0,
                       label="pools back to CREDIT_INIT" if not port else "")
+        for port in range(self.sizes.ports):
+            reset = port in self.be_reset_ports
+            self.read(model.REG_PORT_STATUS + 4 * port, mask=0 if reset else model.STATUS_CREDIT,
+                      value=None if reset else 0,
+                      label="no credit error" if not port else "")
         self.read_counters(BEST_EFFORT_COUNTERS, label="best-effort counters after the quiet point")
         return quiet
 
@@ -447,6 +456,7 @@ class CaseBuilder:
         self.epoch.records.append(f"held {port} {reset} {release}")
 
     def best_effort_reset(self, port, cycle):
+        self.be_reset_ports.add(port)
         self.epoch.records.append(f"bereset {port} {cycle}")
 
     def quiet(self, cycle):

@@ -44,6 +44,12 @@ GRANT_LEAD_RESET = 16
 GRANT_LEAD_MIN   = 2
 GRANT_LEAD_MAX   = 57
 ACCESS_LIMIT     = 16
+CREDIT_INIT_MAX  = 32767
+
+# RING_EMPTY is set at the latest 8 x G + 66 cycles after the clear of
+# BE_ENABLE takes effect, the cycle T(t) + 48 of the last slot granted
+RING_EMPTY_BOUND_SLOTS  = SLOT_CYCLES
+RING_EMPTY_BOUND_CYCLES = 66
 ID_VALUE         = 0x454F0100
 HEADER_BYTES     = 16
 
@@ -278,6 +284,7 @@ class Access:
     timing: object = None
     irq_levels: tuple = None
     clears: tuple = None
+    ring_busy: bool = False
 
 
 @dataclass
@@ -576,6 +583,7 @@ class Control:
         self.port_ctrl = [0] * sizes.ports
         self.credit_init = [0] * sizes.ports
         self.pool = [0] * sizes.ports
+        self.pool_unknown = set()
         self.grants_until = -1
         self.demand = {}
         self.frame_offset = 0
@@ -718,8 +726,14 @@ class RegisterModel:
             % sizes.positions
         return (timer + state.grant_lead + SCHED_AHEAD) % sizes.positions
 
-    def ring_may_hold(self, state, timing):
-        """Whether a grant can still be in the ring inside the decide interval."""
+    def ring_may_hold(self, state, timing, op):
+        """Whether RING_EMPTY is clear inside the decide interval.
+
+        A case can state that the ring holds a grant over the whole access, and
+        the best-effort scoreboard then checks that from the grants at the pins.
+        """
+        if op.ring_busy:
+            return True
         if state.grants_until < timing.decide[0]:
             return False
         raise ModelError("access decided while the ring may still hold a grant")
@@ -906,6 +920,8 @@ class RegisterModel:
                 return Outcome("ok", state.pool[index])
             # Every credit is back once the case is quiet and the ring empty
             quiet = self.build["quiet"]
+            if index in state.pool_unknown:
+                return Outcome("ok", 0, known=0)
             if quiet is not None and timing.sample[0] >= quiet \
                     and state.grants_until < timing.decide[0]:
                 return Outcome("ok", state.credit_init[index],
@@ -946,8 +962,8 @@ class RegisterModel:
             if data & 3 == 3:
                 state.grants_until = 1 << 62
             elif state.ctrl == 3:
-                empty = (state.grant_lead + 6 + 2) * SLOT_CYCLES
-                state.grants_until = timing.effect[1] + empty
+                state.grants_until = timing.effect[1] + RING_EMPTY_BOUND_SLOTS * \
+                    state.grant_lead + RING_EMPTY_BOUND_CYCLES
             state.ctrl = data & 3
             return Outcome("ok", effects=[("enables", state.ctrl, state.port_ctrl)])
 
@@ -955,13 +971,13 @@ class RegisterModel:
             lead = data & 0x3F
             if lead < GRANT_LEAD_MIN or lead > GRANT_LEAD_MAX \
                     or state.ctrl & CTRL_BE_ENABLE or busy \
-                    or self.ring_may_hold(state, timing):
+                    or self.ring_may_hold(state, timing, op):
                 return Outcome("err")
             state.grant_lead = lead
             return Outcome("ok")
 
         if name == "FRAME_LOAD":
-            if state.ctrl & CTRL_ENABLE or busy:
+            if state.ctrl & CTRL_ENABLE or busy or self.ring_may_hold(state, timing, op):
                 return Outcome("err")
             first, last = timing.effect
             frame_cycles = sizes.frame_cycles
@@ -1010,7 +1026,11 @@ class RegisterModel:
             state.port_ctrl[index] = data & 7
             effects = [("enables", state.ctrl, state.port_ctrl)]
             if data & PORT_BE_RESET:
+                # The pool is loaded less the grants in flight, which only a
+                # best-effort epoch can have, and the scoreboard checks it there
                 state.pool[index] = state.credit_init[index]
+                if build["best_effort"]:
+                    state.pool_unknown.add(index)
                 effects.append(("be_reset", index))
             return Outcome("ok", effects=effects)
 
@@ -1018,7 +1038,8 @@ class RegisterModel:
             return Outcome("ok", effects=[("status_clear", index, data & ALARM_BITS)])
 
         if name == "CREDIT_INIT":
-            if state.ctrl & CTRL_BE_ENABLE or self.ring_may_hold(state, timing):
+            if state.ctrl & CTRL_BE_ENABLE or data & 0xFFFF > CREDIT_INIT_MAX \
+                    or self.ring_may_hold(state, timing, op):
                 return Outcome("err")
             state.credit_init[index] = data & 0xFFFF
             state.pool[index] = data & 0xFFFF
@@ -1607,6 +1628,11 @@ class EpochModel:
                     {True} if certain else ({False, True} if possible else {False}))
         return values
 
+    def credit_reset_ports(self):
+        if not self.build["best_effort"]:
+            return set()
+        return {port for port, _effect in self.registers.be_resets}
+
     def resolve(self):
         ports = self.sizes.ports
         for op, timing, outcome in self.deferred:
@@ -1620,8 +1646,10 @@ class EpochModel:
                         value |= bit
                     elif len(seen) > 1:
                         known &= ~bit
-                # A best-effort reset can leave credits in flight that overflow
-                if self.build["best_effort"]:
+                # A best-effort reset under traffic overflows the pool when the
+                # line card's first credit count after it misses a cell that
+                # left before it, which the scoreboard decides
+                if port in self.credit_reset_ports():
                     known &= ~STATUS_CREDIT
             else:
                 clear_count = outcome.deferred[1]
@@ -1634,7 +1662,7 @@ class EpochModel:
                         possible |= True in bits[bit]
                 if certain:
                     value |= INT_PORT_ALARM
-                elif possible or self.build["best_effort"]:
+                elif possible or self.credit_reset_ports():
                     known &= ~INT_PORT_ALARM
             if op.mask & ~known & 0xFFFFFFFF:
                 raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: bits "

@@ -12,6 +12,7 @@ class eo_be_line_card extends eo_line_card;
   // count, and a request count that leads the grant count by 2^15 or more
   localparam int FAULT_STEP    = 1000;
   localparam int FAULT_LEAD    = 40000;
+  localparam int CREDIT_LOG_DEPTH = 16;
 
   int          ports;
   int          slots;
@@ -55,6 +56,10 @@ class eo_be_line_card extends eo_line_card;
   // Completed sends, taken by the scoreboard
   be_departure_t sent[$];
 
+  // Recent good headers, pin cycle and credit count, for the credit baseline
+  // that the element takes after a best-effort reset
+  window_t     credit_log[$];
+
   function new(int port_index, int cell_beats, int port_count, int frame_slots);
     super.new(port_index, cell_beats);
     ports   = port_count;
@@ -79,6 +84,7 @@ class eo_be_line_card extends eo_line_card;
     grants.delete();
     free_slot.delete();
     sent.delete();
+    credit_log.delete();
     next_tag       = 1;
     egress_cells     = 0;
     credits_reported = 0;
@@ -303,7 +309,11 @@ class eo_be_line_card extends eo_line_card;
     end
     current.header = pack_header(fields);
     if (current.bad_crc) current.header[15:0] = ~current.header[15:0];
-    else if (fields.credit == egress_cells % COUNT_MODULUS) credits_reported = egress_cells;
+    else begin
+      if (fields.credit == egress_cells % COUNT_MODULUS) credits_reported = egress_cells;
+      credit_log.push_back('{first: cycle, last: int'(fields.credit)});
+      if (credit_log.size() > CREDIT_LOG_DEPTH) void'(credit_log.pop_front());
+    end
   endfunction
 
   // ==========================================================================

@@ -48,6 +48,34 @@ class eo_be_scoreboard;
   int              hidden_inputs[$];
   int              hidden_total;
 
+  // Best-effort resets under traffic: effect cycle, cells sent on the port
+  // before it, and the credit baseline the element takes after it
+  int              reset_effect[];
+  int              sent_before_reset[];
+  bit              baseline_pending[];
+  int              pool_short[];
+  bit              credit_overflow[];
+  int              overflow_slack[];
+
+  // Cycles in which RING_EMPTY is clear, one span per slot granted, and the
+  // register reads that depend on it
+  window_t         ring_busy[$];
+  window_t         status_reads[$];
+  int unsigned     status_values[$];
+  window_t         busy_claims[$];
+  int              claim_lines[$];
+  int              pool_reads;
+  int              ring_reads_busy;
+  int              ring_reads_empty;
+  int              ring_reads_open;
+
+  // Register map from the C header
+  int unsigned     status_address;
+  int unsigned     ring_empty_bit;
+  int unsigned     credit_error_bit;
+  int              pool_port[int unsigned];
+  int              status_port[int unsigned];
+
   function new(int port_count, int cell_beats, int frame_slots, eo_tx_checker monitor);
     ports      = port_count;
     beats      = cell_beats;
@@ -55,6 +83,21 @@ class eo_be_scoreboard;
     tx_checker = monitor;
     cards      = new[ports];
     active     = 0;
+
+    status_address   = header_constant("EO_STATUS");
+    ring_empty_bit   = header_constant("EO_STATUS_RING_EMPTY_MASK");
+    credit_error_bit = header_constant("EO_PORT_STATUS_CREDIT_ERROR_MASK");
+    for (int p = 0; p < ports; p++) begin
+      pool_port[register_address($sformatf("CREDIT_POOL.%0d", p))]   = p;
+      status_port[register_address($sformatf("PORT_STATUS.%0d", p))] = p;
+    end
+  endfunction
+
+  static function int unsigned register_address(string symbol);
+    int unsigned address;
+    string       problem;
+    if (!header_address(symbol, address, problem)) eo_log::fatal(problem);
+    return address;
   endfunction
 
   static function longint key(int port, int cycle);
@@ -81,7 +124,26 @@ class eo_be_scoreboard;
     pool_checked     = new[ports];
     refresh_pointer  = new[ports];
     pointer_known    = new[ports];
+    reset_effect      = new[ports];
+    sent_before_reset = new[ports];
+    baseline_pending  = new[ports];
+    pool_short        = new[ports];
+    credit_overflow   = new[ports];
+    overflow_slack    = new[ports];
+    ring_busy.delete();
+    status_reads.delete();
+    status_values.delete();
+    busy_claims.delete();
+    claim_lines.delete();
+    pool_reads       = 0;
+    ring_reads_busy  = 0;
+    ring_reads_empty = 0;
+    ring_reads_open  = 0;
     foreach (pool[p]) begin
+      baseline_pending[p] = 0;
+      pool_short[p]       = 0;
+      credit_overflow[p]  = 0;
+      overflow_slack[p]   = 0;
       pool[p]         = epoch.pool.exists(p) ? epoch.pool[p] : 0;
       sent_on_port[p] = 0;
       grants_to[p]    = 0;
@@ -104,11 +166,37 @@ class eo_be_scoreboard;
     hidden_inputs.delete();
   endfunction
 
-  // A best-effort reset gives the pool back whatever is in flight, so the
-  // bound below no longer holds for that output
   function void best_effort_reset(int cycle, int port);
-    pool_checked[port]           = 0;
     cards[port].rebaseline_until = cycle + REBASELINE_CYCLES;
+  endfunction
+
+  // A best-effort reset loads the pool less the grants in flight and forgives
+  // the credit of every cell sent before it. The pool therefore ends short by
+  // the cells sent between the reset and the credit baseline, or overflows by
+  // the cells sent before the reset that the baseline misses.
+  function void reset_taken(int effect, int port);
+    if (!active) return;
+    reset_effect[port]      = effect;
+    sent_before_reset[port] = cards[port].egress_cells;
+    baseline_pending[port]  = 1;
+  endfunction
+
+  function void find_baseline(int port);
+    int step;
+    foreach (cards[port].credit_log[h]) begin
+      if (cards[port].credit_log[h].first + 4 < reset_effect[port]) continue;
+      step = (cards[port].credit_log[h].last - sent_before_reset[port] % COUNT_MODULUS +
+              COUNT_MODULUS) % COUNT_MODULUS;
+      if (step >= COUNT_MODULUS / 2) begin
+        pool_short[port]      = 0;
+        credit_overflow[port] = 1;
+        overflow_slack[port] += COUNT_MODULUS - step;
+      end else begin
+        pool_short[port] = step;
+      end
+      baseline_pending[port] = 0;
+      return;
+    end
   endfunction
 
   // ==========================================================================
@@ -192,11 +280,16 @@ class eo_be_scoreboard;
   // slot, and each of them may count one unused grant
   function void close_cycle(int cycle);
     int departure;
-    if (!active || cycle % CYCLES_PER_SLOT != 0) return;
+    if (!active) return;
+    foreach (baseline_pending[p]) begin
+      if (baseline_pending[p]) find_baseline(p);
+    end
+    if (cycle % CYCLES_PER_SLOT != 0) return;
     departure = cycle + (counters.grant_lead + 6) * CYCLES_PER_SLOT;
     while (hidden_inputs.size() > 0) begin
       void'(hidden_inputs.pop_front());
       hidden_total++;
+      hold_ring(departure, counters.grant_lead);
       for (int output_port = 0; output_port < ports; output_port++) begin
         expect_kind_e kind;
         if (granted.exists(key(output_port, departure))) continue;
@@ -357,16 +450,109 @@ class eo_be_scoreboard;
     end
     granted[key(output_port, departure)] = input_port;
     grants_to[output_port]++;
+    hold_ring(departure, int'(fields.lead));
 
     // Credits in flight never exceed the pool
     in_flight = grants_to[output_port] - refunds[output_port] - cards[output_port].credits_reported;
-    if (pool_checked[output_port] && in_flight > pool[output_port]) begin
+    if (pool_checked[output_port] && in_flight > pool[output_port] + overflow_slack[output_port]) begin
       eo_log::error(cycle, $sformatf("output %0d: %0d cells granted beyond the credit returned, pool %0d",
                                      output_port, in_flight, pool[output_port]));
     end
 
     if (!cards[input_port].corrupts(cycle, cell_type)) begin
       cards[input_port].grant(cycle, output_port, int'(fields.count), int'(fields.lead));
+    end
+  endfunction
+
+  // RING_EMPTY is clear from c(t) + 2 to T(t) + 48 of a slot t with a
+  // requested pair, and such a slot always grants. T(t) + 48 is the departure
+  // at the output, and c(t) + 2 lies 8 x G + 64 cycles before it.
+  function void hold_ring(int departure, int lead);
+    window_t span;
+    span.first = departure - CYCLES_PER_SLOT * lead - 64;
+    span.last  = departure;
+    if (ring_busy.size() > 0 && ring_busy[$].last == departure) return;
+    ring_busy.push_back(span);
+  endfunction
+
+  // ==========================================================================
+  // Register reads that depend on the grants
+  // ==========================================================================
+
+  function void access_done(int setup, int complete, bit write, int unsigned address,
+                            int unsigned rdata, bit error, int line, bit claim);
+    if (!active) return;
+    if (claim) begin
+      busy_claims.push_back('{first: setup, last: complete});
+      claim_lines.push_back(line);
+    end
+    if (write || error) return;
+    if (address == status_address) begin
+      status_reads.push_back('{first: setup, last: complete});
+      status_values.push_back(rdata);
+    end else if (quiet >= 0 && setup >= quiet && pool_port.exists(address)) begin
+      int port;
+      port = pool_port[address];
+      pool_reads++;
+      if (baseline_pending[port]) begin
+        eo_log::error(complete, $sformatf("port %0d: no credit baseline after the best-effort reset",
+                                          port));
+      end else if (rdata != pool[port] - pool_short[port]) begin
+        eo_log::error(complete, $sformatf("port %0d: CREDIT_POOL %0d after the quiet point, expected %0d (CREDIT_INIT %0d less %0d cells sent between the best-effort reset and the credit baseline)",
+                                          port, rdata, pool[port] - pool_short[port], pool[port],
+                                          pool_short[port]));
+      end
+    end else if (quiet >= 0 && setup >= quiet && status_port.exists(address)) begin
+      int port;
+      port = status_port[address];
+      if (((rdata & credit_error_bit) != 0) != credit_overflow[port]) begin
+        eo_log::error(complete, $sformatf("port %0d: CREDIT_ERROR %0d after the quiet point, expected %0d",
+                                          port, (rdata & credit_error_bit) != 0,
+                                          credit_overflow[port]));
+      end
+    end
+  endfunction
+
+  // 1 when RING_EMPTY is clear in every cycle of the span, 0 when it is set in
+  // every cycle, -1 otherwise
+  function int ring_state(window_t span);
+    bit covered;
+    int cycle;
+    covered = 0;
+    cycle   = span.first;
+    foreach (ring_busy[b]) begin
+      if (ring_busy[b].last < span.first || ring_busy[b].first > span.last) continue;
+      covered = 1;
+      if (ring_busy[b].first <= cycle && ring_busy[b].last >= cycle) cycle = ring_busy[b].last + 1;
+    end
+    if (!covered) return 0;
+    return cycle > span.last ? 1 : -1;
+  endfunction
+
+  function void check_ring();
+    foreach (status_reads[r]) begin
+      int  state;
+      bit  empty;
+      state = ring_state(status_reads[r]);
+      empty = (status_values[r] & ring_empty_bit) != 0;
+      if (state < 0) begin
+        ring_reads_open++;
+        continue;
+      end
+      if (state == 1) ring_reads_busy++;
+      else ring_reads_empty++;
+      if (empty != (state == 0)) begin
+        eo_log::error(status_reads[r].last, $sformatf("STATUS read in cycles %0d to %0d: RING_EMPTY %0d, expected %0d",
+                                                      status_reads[r].first, status_reads[r].last,
+                                                      empty, state == 0));
+      end
+    end
+    foreach (busy_claims[c]) begin
+      if (ring_state(busy_claims[c]) != 1) begin
+        eo_log::error(busy_claims[c].last, $sformatf("stim line %0d: the case needs a grant in the ring during cycles %0d to %0d, and no slot granted holds it",
+                                                     claim_lines[c], busy_claims[c].first,
+                                                     busy_claims[c].last));
+      end
     end
   endfunction
 
@@ -411,6 +597,9 @@ class eo_be_scoreboard;
     end
     skipped = 0;
     foreach (cards[p]) skipped += cards[p].skipped;
+    check_ring();
+    $display("ring: %0d STATUS reads with the ring busy, %0d with it empty, %0d across an edge, %0d claims of a busy ring, %0d pool reads after the quiet point",
+             ring_reads_busy, ring_reads_empty, ring_reads_open, busy_claims.size(), pool_reads);
     $display("best effort: %0d cells delivered, %0d grants refunded, %0d cells dropped by a port reset, %0d grants corrupted, %0d grants left unused, %0d re-requested, %0d grants hidden by a port going off",
              total_cells, total_refunds, held_drops, lost_injected, skipped, lost_found, hidden_total);
     foreach (measures[m]) begin

@@ -190,6 +190,7 @@ package eo_tb_pkg;
     window_t     skips[int];
     be_fault_t   faults[$];
     tally_t      tallies[$];
+    bit          ring_claims[int];
     int          quiet;
     // verilator lint_on UNUSEDSIGNAL
     int         delay[int];

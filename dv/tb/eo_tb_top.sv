@@ -276,6 +276,14 @@ module eo_tb_top #(
           epoch.faults.push_back(fault);
         end
 
+        "ringbusy": begin
+          need_tokens(tokens, 1, "stim", line);
+          if (epoch.operations.size() == 0 || epoch.operations[$].irq_wait) begin
+            reject("stim", line, "ringbusy must follow an apb record");
+          end
+          epoch.ring_claims[epoch.operations[$].line] = 1;
+        end
+
         "tally": begin
           tally_t tally;
           need_tokens(tokens, 4, "stim", line);
@@ -575,6 +583,10 @@ module eo_tb_top #(
 
   bit lanes_running;
   int lane_cycle;
+  int setup_cycle;
+
+  int          port_ctrl_port[int unsigned];
+  int unsigned be_reset_bit;
 
   task automatic drive_lanes();
     foreach (line_cards[p]) begin
@@ -648,10 +660,18 @@ module eo_tb_top #(
       be_board.check_quiet(cycle);
       counter_monitor.apply_pending(cycle);
       irq_monitor.step(cycle, irq);
+      if (psel && !penable) setup_cycle = cycle;
       if (psel && penable && pready) begin
-        counter_monitor.observe_access(cycle, pwrite, 32'(paddr), pwdata, prdata, pslverr,
-                                       apb_driver.current.line);
+        int line;
+        line = apb_driver.current.line;
+        counter_monitor.observe_access(cycle, pwrite, 32'(paddr), pwdata, prdata, pslverr, line);
         irq_monitor.completed(cycle, apb_driver.head - 1);
+        be_board.access_done(setup_cycle, cycle, pwrite, 32'(paddr), prdata, pslverr, line,
+                             epoch.ring_claims.exists(line));
+        if (pwrite && !pslverr && port_ctrl_port.exists(32'(paddr)) &&
+            (pwdata & be_reset_bit) != 0) begin
+          be_board.reset_taken(cycle + 1, port_ctrl_port[32'(paddr)]);
+        end
       end
       apb_driver.step(cycle, pready, prdata, pslverr, irq, bus);
       drive_apb(bus);
@@ -720,6 +740,13 @@ module eo_tb_top #(
     foreach (line_cards[p]) be_board.cards[p] = line_cards[p];
     counter_monitor = new(PORTS, BEATS, SLOTS, CONTROL, $test$plusargs("counter_diag"));
     be_board.counters = counter_monitor;
+    be_reset_bit      = header_constant("EO_PORT_CTRL_BE_RESET_MASK");
+    for (int p = 0; p < PORTS; p++) begin
+      int unsigned address;
+      string       problem;
+      if (!header_address($sformatf("PORT_CTRL.%0d", p), address, problem)) eo_log::fatal(problem);
+      port_ctrl_port[address] = p;
+    end
     irq_monitor     = new($test$plusargs("irq_trace"));
 
     total_cycles = IDLE_MARGIN;
