@@ -42,6 +42,7 @@ class eo_be_line_card extends eo_line_card;
   bit          tx_error_armed;
   window_t     overrun;
   int          rebaseline_until;
+  window_t     credit_holds[$];
   window_t     skip;
   int          skip_left;
   be_fault_t   faults[$];
@@ -92,6 +93,7 @@ class eo_be_line_card extends eo_line_card;
     tx_error_armed = 0;
     overrun        = '{first: -1, last: -1};
     rebaseline_until = -1;
+    credit_holds.delete();
     skip           = '{first: -1, last: -1};
     skip_left      = 0;
     faults.delete();
@@ -182,6 +184,19 @@ class eo_be_line_card extends eo_line_card;
       requested[output_port]++;
     end else begin
       grants[slot_index] = output_port;
+    end
+  endfunction
+
+  function void hold_credits(int first);
+    credit_holds.push_back('{first: first, last: -1});
+  endfunction
+
+  function void release_credits(int last);
+    foreach (credit_holds[h]) begin
+      if (credit_holds[h].last < 0) begin
+        credit_holds[h].last = last;
+        return;
+      end
     end
   endfunction
 
@@ -307,9 +322,17 @@ class eo_be_line_card extends eo_line_card;
         fields.credit = (egress_cells + COUNT_MODULUS - FAULT_STEP) % COUNT_MODULUS;
       end
     end
+    // Credits are held back from just before a best-effort reset until it has
+    // taken effect, so the first count after it covers every cell sent before
+    foreach (credit_holds[h]) begin
+      if (cycle >= credit_holds[h].first &&
+          (credit_holds[h].last < 0 || cycle <= credit_holds[h].last)) begin
+        fields.flags[1] = 0;
+      end
+    end
     current.header = pack_header(fields);
     if (current.bad_crc) current.header[15:0] = ~current.header[15:0];
-    else begin
+    else if (fields.flags[1]) begin
       if (fields.credit == egress_cells % COUNT_MODULUS) credits_reported = egress_cells;
       credit_log.push_back('{first: cycle, last: int'(fields.credit)});
       if (credit_log.size() > CREDIT_LOG_DEPTH) void'(credit_log.pop_front());

@@ -176,9 +176,10 @@ class eo_be_scoreboard;
   // the cells sent before the reset that the baseline misses.
   function void reset_taken(int effect, int port);
     if (!active) return;
-    reset_effect[port]      = effect;
-    sent_before_reset[port] = cards[port].egress_cells;
-    baseline_pending[port]  = 1;
+    reset_effect[port]           = effect;
+    sent_before_reset[port]      = cards[port].egress_cells;
+    baseline_pending[port]       = 1;
+    cards[port].release_credits(effect - 1);
   endfunction
 
   function void find_baseline(int port);

@@ -547,6 +547,9 @@ module eo_tb_top #(
       if (epoch.skips.exists(p)) line_cards[p].arm_skip(epoch.skips[p]);
     end
     foreach (epoch.faults[f]) line_cards[epoch.faults[f].port].add_fault(epoch.faults[f]);
+    foreach (epoch.be_resets[r]) begin
+      line_cards[epoch.be_resets[r].first].hold_credits(epoch.be_resets[r].last - CYCLES_PER_SLOT);
+    end
     foreach (epoch.queues[q]) line_cards[epoch.queues[q].port].add_queue(epoch.queues[q]);
 
     tx_checker.start_epoch(epoch.records, epoch.windows);
