@@ -129,6 +129,15 @@ class CaseBuilder:
     def read(self, addr, mask=0xFFFFFFFF, **options):
         return self.access(False, addr, mask=mask, **options)
 
+    def ring_busy(self, op):
+        """The case needs a grant in the ring over the whole access.
+
+        The model then takes RING_EMPTY as clear, and the best-effort
+        scoreboard checks it from the grants at the pins.
+        """
+        op.ring_busy = True
+        op.notes.append("ring holds a grant, checked by the scoreboard")
+
     def irqwait(self, limit, rise, label=""):
         self.epoch.ops.append(model.IrqWait(limit=limit, label=label))
         self.estimate = rise + 4
@@ -393,7 +402,7 @@ class CaseBuilder:
         for port, size in enumerate(credit_init):
             self.epoch.records.append(f"pool {port} {size}")
 
-    def best_effort_start(self, calendar, pool):
+    def best_effort_start(self, calendar, pool, link_max=model.SKEW_MAX):
         """Pools, line cards, enables and a switch to calendar, before best effort.
 
         Returns the sync slot, the first slot of the calendar and the row
@@ -401,7 +410,7 @@ class CaseBuilder:
         """
         sizes = self.sizes
         self.new_epoch()
-        self.random_links()
+        self.random_links(high=link_max)
         for port in range(sizes.ports):
             self.write(model.REG_CREDIT_INIT + 4 * port, pool)
         self.best_effort([pool] * sizes.ports)
@@ -414,7 +423,7 @@ class CaseBuilder:
             return calendar[slot_index % sizes.slots] if slot_index >= first else None
         return sync, first, rows
 
-    def best_effort_stop(self, cycle, pool, label="best effort off"):
+    def best_effort_stop(self, cycle, pool, label="best effort off", pools=None):
         """CTRL write that stops grants, a quiet point and pool reads after it.
 
         The quiet point leaves room for the ring to empty, the last cell to
@@ -429,7 +438,8 @@ class CaseBuilder:
         # After a best-effort reset under traffic the scoreboard gives the pool
         for port in range(self.sizes.ports):
             reset = port in self.be_reset_ports
-            self.read(model.REG_CREDIT_POOL + 4 * port, value=None if reset else pool,
+            size = (pools or {}).get(port, pool)
+            self.read(model.REG_CREDIT_POOL + 4 * port, value=None if reset else size,
                       mask=0 if reset else 0xFFFFFFFF, cycle=quiet if not port else 0,
                       label="pools back to CREDIT_INIT" if not port else "")
         for port in range(self.sizes.ports):
@@ -495,20 +505,26 @@ class CaseBuilder:
                           cycle=cycle if first else 0, label=label if first else "")
                 first = False
 
-    def be_traffic(self, first, last, rows, errors=None):
+    def be_traffic(self, first, last, rows, errors=None, silent=None):
         """TDM cells in reserved input slots and best-effort slots elsewhere.
 
         rows(slot_index) gives the calendar row in force, or None. A best-effort
         slot is sent as a best-effort cell when the line card holds a grant for
-        it and as an idle cell otherwise.
+        it and as an idle cell otherwise. silent maps a port to the first and
+        last slot in which its line card sends nothing.
         """
         sizes = self.sizes
+        silent = silent or {}
         for slot_index in range(first, last + 1):
             if sizes.is_control(slot_index % sizes.slots):
                 continue
             row = rows(slot_index)
             busy = set() if row is None else {int(e) & 0x1F for e in row if int(e) & 0x80}
             for port in range(sizes.ports):
+                if port in silent and silent[port][0] <= slot_index <= silent[port][1]:
+                    if port in busy:
+                        raise ValueError(f"{self.name}: silent port {port} is reserved")
+                    continue
                 if port in busy:
                     self.place(port, slot_index, {})
                     continue
@@ -529,6 +545,8 @@ class CaseBuilder:
             if sizes.is_control(slot_index % sizes.slots):
                 continue
             row = rows(slot_index)
+            if row is None:
+                row = [0] * sizes.ports
             used = {int(e) & 0x1F for e in row if int(e) & 0x80}
             free_outputs = sum(1 for e in row if not int(e) & 0x80)
             capacity += min(sizes.ports - len(used), free_outputs)

@@ -1922,6 +1922,8 @@ def write_stim(path, scenario):
             text = (f"apb {op.cycle} {direction} {op.addr:#06x} {data:#010x} "
                     f"{mask:#010x} {op.resp} {register_symbol(op.addr, sizes)}")
             lines.append(text + (" exact" if op.exact else ""))
+            if op.ring_busy:
+                lines.append("ringbusy")
         for cell in sorted(epoch.cells, key=lambda c: (c.cycle, c.port)):
             if cell.best_effort:
                 lines.append(f"becell {cell.port} {cell.cycle} {cell.frame} {cell.slot} "
