@@ -483,22 +483,58 @@ MISSING                  An idle cell, or no cell, at the transmit pins in a
                          slot whose source row reserves the output, from a
                          calendar mirror built from the accepted CAL_DATA,
                          CAL_ACCESS, SWITCH_FRAME and SWITCH_CTRL accesses
-UNUSED_GRANT,            Zero while CTRL.BE_ENABLE has never been set and no
-REQUEST_ERROR            good header has carried RV or CV in the epoch,
-                         otherwise not checked
+UNUSED_GRANT             Every grant seen in an RV header at the transmit pins
+                         whose best-effort cell does not leave its output in
+                         the departure slot of the grant. Zero in an epoch
+                         without best effort
+REQUEST_ERROR            Request and credit counts of every good header in
+                         SYNC, applied to req, grant and the credit baseline of
+                         every pair and port by the rules of section 9 of the
+                         Interface Specification, with the grants seen at the
+                         transmit pins and the BE_RESET writes on the bus
 ======================== =====================================================
+
+The request and credit state is kept by ``dv/tb/eo_request_tracker.sv``. It
+applies the updates of one port in the order of section 9.4 of the Interface
+Specification: a BE_RESET in the cycle after its write completes, a header
+four cycles after its beat 0 at the receive pins, and the grants of slot t
+twelve cycles before the departure that carries them, which is cycle
+c(t + 1) - 2. A grant leaves the grant count alone when a BE_RESET of its input
+took effect in the eight cycles before. A request count that moves req back by
+2^15 or more, or leads the grant count by 2^15 or more, is a request error and
+is ignored, and so is a credit count that steps back. A request for an output
+above PORTS - 1 is ignored without an error.
+
+A grant is hidden when its input was schedulable in cycle c(t) but its
+carrying cell did not leave because the port went off. The tracker then
+allows one more grant on every pair of that input, and a request error that
+depends on it makes REQUEST_ERROR of that port unchecked for the epoch. The
+hidden grant may name any free output without a visible grant in its slot, so
+each of them may count one more unused grant.
+
+The specification does not fix the count cycles of these two counters. The
+monitor places an unused grant at the first cycle of its departure slot,
+which lies between its refund cycles T(t) + 43 and T(d), and a request error
+at beat 0 of its header at the receive pins. It allows the count from 8
+cycles before to 40 cycles after that cycle for an unused grant, and up to
+64 cycles after it for a request error. A read inside that span of an event
+is checked against a range, and every other read is exact.
 
 CTRL, PORT_CTRL and FRAME_LOAD writes change the monitor's state in the cycle
 after they complete. Every counter read is compared at the end of its epoch
 with the count rule of section 11.1 of the Interface Specification, so an
 event counted before its cell reaches the pins is still placed correctly.
-The value must be exact. An event whose existence the monitor cannot decide
+The value must be exact, except as described above for UNUSED_GRANT and
+REQUEST_ERROR. An event whose existence the monitor cannot decide
 widens the expected value to a range: a slot with ``tx_valid`` low at an
 output that a calendar may reserve, or a row that the schedule engine wrote.
 The receive counters of a port that is disabled after traffic are not
 checked, because the specification does not give the state it keeps. Every
 run prints ``counters: N reads checked, M not checked`` and the number of
-header beats that met the first cycle after a port reset. With
+header beats that met the first cycle after a port reset, and a second line
+with the number of UNUSED_GRANT and REQUEST_ERROR reads, how many of them
+were exact, and the number of event counts that the case states (``tally``
+records, section 10.4). With
 ``+counter_diag`` it also prints, per group of counters, the range of pin to
 read and pin to count delays that explains every read.
 
@@ -594,9 +630,8 @@ The following points are not covered:
 
 * Counter wrap is not reached. At one event per slot a counter needs 2^35
   cycles (86 s of element time) to wrap, against about 50,000 cycles per case.
-* UNUSED_GRANT, REQUEST_ERROR, the CREDIT_ERROR alarm and the credit effect of
-  a best-effort reset wait for the credit scheduler. A best-effort reset is
-  only shown to leave the reserved traffic and the counters unchanged.
+* The count cycles of UNUSED_GRANT and REQUEST_ERROR are not specified, so a
+  read near one of their events is checked against a range (section 6.2).
 * INTERNAL_ERROR cannot be raised by any legal demand. ENGINE_DONE and
   DEMAND_ERROR are seen through ``irqwait`` in the engine cases, whose end
   cycle is not known to the testbench.
@@ -856,6 +891,14 @@ Request report       At most 32,767 above the known grant count, except in
                      an ``overrun`` window
 Best-effort cell     Taken by the egress of the output port, whose line card
 received             returns one credit in its next header
+Best-effort reset    CV held clear from one slot before the write until the
+                     reset takes effect, so the first credit count after it
+                     covers every cell that left before it
+``skip``             Granted slot sent as an idle cell, and the cell
+                     requested again
+``fault``            One header with a request count 1,000 behind, a request
+                     count 40,000 ahead of the known grant count, a credit
+                     count 1,000 behind, or both of the first and third
 ==================== =========================================================
 
 10.2 Scoreboard checks
@@ -892,8 +935,20 @@ No loss                  Every cell sent by a line card leaves, unless its
                          refunded grant
 Free output slot         Idle cell with a zero payload when no cell is due
 Credits in flight        Grants to an output, less refunds and credits
-                         returned, never above the pool of the output, except
-                         after a best-effort reset of that port
+                         returned, never above the pool of the output, also
+                         across a best-effort reset of that port
+Pool after a reset       CREDIT_POOL after the quiet point equals CREDIT_INIT
+                         less the cells that left the port between the reset
+                         and the credit count the element takes as its new
+                         baseline. CREDIT_ERROR is set only when that count
+                         misses a cell that left before the reset
+RING_EMPTY               Bit 0 of every STATUS read in a best-effort epoch is
+                         clear when the span from the setup to the completion
+                         of the read lies inside c(t) + 2 to T(t) + 48 of the
+                         slots granted, set when it meets none of them, and
+                         not checked across an edge
+Busy ring                An access marked ``ringbusy`` lies wholly inside
+                         those spans
 Port reset               No grant to or from a ``held`` port decided while
                          the reset is held
 Quiet point              No grant due, every queue empty and every credit
@@ -902,7 +957,13 @@ Quiet point              No grant due, every queue empty and every credit
 
 CREDIT_POOL reads after the quiet point expect CREDIT_INIT. The model gives
 that value only after the quiet point and once the ring is empty, because
-every credit has then come back, and leaves the pool unknown otherwise.
+every credit has then come back, and leaves the pool unknown otherwise. After
+a best-effort reset under traffic the model leaves the pool and CREDIT_ERROR
+of that port to the scoreboard, which finds the cells counted in the new
+credit baseline from the headers its line card sent. Every slot t with a
+requested pair grants, because the matching is maximal, so the spans of
+RING_EMPTY follow from the grants at the pins. A grant hidden by its input
+going off is placed with the lead in force.
 
 10.3 Target 4
 -------------
@@ -940,6 +1001,16 @@ held PORT RESET RELEASE          Cycles of the PORT_RESET and release writes
 bereset PORT CYCLE               Cycle of a BE_RESET write
 quiet CYCLE                      Quiet point
 measure LABEL FIRST LAST SUM     Fill of the departures in FIRST to LAST
+skip PORT CYCLE COUNT            Line card PORT leaves its next COUNT grants
+                                 from CYCLE on unused
+fault PORT CYCLE KIND            The next good header of line card PORT from
+                                 CYCLE on carries a faulty count, KIND
+                                 ``back``, ``lead``, ``credit`` or ``both``
+tally PORT COUNTER COUNT         The case makes COUNT events of COUNTER at PORT
+                                 (``all`` for the sum over the ports), and the
+                                 counter monitor must count exactly that many
+ringbusy                         The access on the line before needs a grant in
+                                 the ring, which the model takes as given
 ================================ =============================================
 
 In the expectation file a free output slot is a ``be PORT CYCLE`` record,
@@ -985,7 +1056,43 @@ Case                     Checks                                               Re
                          cards of ports 4, 17 and 30, the stranded cells
                          requested again and delivered, pools back to
                          CREDIT_INIT
+``be_reset_in_flight``   Every input backlogged to output 9 (pool 32), which  RC-1
+                         is never reserved, three BE_RESETs of port 9 at
+                         different slot phases with grants in flight, the
+                         credits in flight never above the pool, pool and
+                         CREDIT_ERROR after the quiet point from the
+                         scoreboard
+``be_credit_outage``     CREDIT_INIT of 0x8000, 40,000 and 0xFFFF refused     RC-2
+                         and 32,767 taken for port 5, line card 5 silent
+                         while the element spends that whole pool, then a
+                         credit return of 32,767 in one header, taken without
+                         a request error, and the rest of the queues to
+                         output 5 delivered
+``be_ring_empty``        Best effort stopped twice under backlog with STATUS  RC-3
+                         read every 5 cycles up to 8 x G + 130 cycles later,
+                         RING_EMPTY from the scoreboard and set by the bound
+``be_frame_load``        Full and proof size. Best effort stopped before the  RC-4
+                         last line-card slot, the element disabled after the
+                         last receive beat, FRAME_LOAD refused while the last
+                         grants are in flight (``ringbusy``), then taken
+                         after the bound and read back through TIMER
+``be_before_switch``     Best effort on with no calendar loaded, every input  RC-5
+                         backlogged to every output, fill of the free pairs
+                         over 200 slots before the first switchover, then a
+                         switch to a 50 % calendar
+``counters_best_effort`` Five grants left unused at line cards 11 and 20,
+                         four faulty headers of line card 6 making five
+                         request errors, REQUEST_ERROR read after each and
+                         cleared under traffic, every UNUSED_GRANT and
+                         REQUEST_ERROR read under traffic and after the
+                         quiet point, event counts stated with ``tally``
 ======================== ==================================================== =============
+
+Every case that stops best effort with a quiet point also reads UNUSED_GRANT,
+REQUEST_ERROR and CREDIT_ERROR of every port after it, and
+``be_half_calendar`` reads UNUSED_GRANT and REQUEST_ERROR of every port under
+full load. The case ``credit_pool`` reads them after its RV traffic, whose
+counts step back when they wrap at 2^15.
 
 10.6 Results
 ------------
@@ -1023,14 +1130,10 @@ Case                     Result   Figures
 
 The following points are not covered by the best-effort cases:
 
-* REQUEST_ERROR and UNUSED_GRANT counts are not compared, because the model
-  does not track grants. A report past the limit that the element took would
-  give the same outstanding count modulo 2^16, so ``be_long_queue`` shows
-  that such reports do no harm, not that they are refused and counted.
-* The in-flight bound of an output is not checked after a best-effort reset
-  of that port, because the reset gives the pool back whatever is in flight.
-* CREDIT_ERROR and PORT_ALARM are masked in best-effort epochs, because a
-  best-effort reset under traffic may or may not overflow a pool.
+* A read of UNUSED_GRANT or REQUEST_ERROR near one of its events is checked
+  against a range, because the count cycles are not specified.
+* A request error that depends on a hidden grant leaves REQUEST_ERROR of its
+  port unchecked for the epoch.
 * FRAME_LOAD is not used in a best-effort epoch, because the scoreboard
   derives frame numbers from the cycle count.
 
