@@ -7,6 +7,10 @@ class eo_be_scoreboard;
   localparam int RESYNC_CYCLES = 16 * CYCLES_PER_SLOT;
   localparam int GRANT_TAKEN   = 18;
 
+  // The crossbar reads the ring entry of slot t in cycle T(t) + 34, where
+  // RING_EMPTY rose before the last refund was covered
+  localparam int RING_READ_CYCLE = 34;
+
   // Longest lead, scheduler lead and a register access after a BE_RESET write
   localparam int REBASELINE_CYCLES = (57 + 8) * CYCLES_PER_SLOT + 32;
 
@@ -68,6 +72,7 @@ class eo_be_scoreboard;
   int              ring_reads_busy;
   int              ring_reads_empty;
   int              ring_reads_open;
+  int              ring_reads_late;
 
   // Register map from the C header
   int unsigned     status_address;
@@ -139,6 +144,7 @@ class eo_be_scoreboard;
     ring_reads_busy  = 0;
     ring_reads_empty = 0;
     ring_reads_open  = 0;
+    ring_reads_late  = 0;
     foreach (pool[p]) begin
       baseline_pending[p] = 0;
       pool_short[p]       = 0;
@@ -540,8 +546,15 @@ class eo_be_scoreboard;
         ring_reads_open++;
         continue;
       end
-      if (state == 1) ring_reads_busy++;
-      else ring_reads_empty++;
+      if (state == 1) begin
+        window_t after;
+        ring_reads_busy++;
+        after.first = status_reads[r].first + TARGET_LATENCY - RING_READ_CYCLE;
+        after.last  = after.first;
+        if (ring_state(after) != 1) ring_reads_late++;
+      end else begin
+        ring_reads_empty++;
+      end
       if (empty != (state == 0)) begin
         eo_log::error(status_reads[r].last, $sformatf("STATUS read in cycles %0d to %0d: RING_EMPTY %0d, expected %0d",
                                                       status_reads[r].first, status_reads[r].last,
@@ -599,8 +612,9 @@ class eo_be_scoreboard;
     skipped = 0;
     foreach (cards[p]) skipped += cards[p].skipped;
     check_ring();
-    $display("ring: %0d STATUS reads with the ring busy, %0d with it empty, %0d across an edge, %0d claims of a busy ring, %0d pool reads after the quiet point",
-             ring_reads_busy, ring_reads_empty, ring_reads_open, busy_claims.size(), pool_reads);
+    $display("ring: %0d STATUS reads with the ring busy (%0d of them after the crossbar read of the last slot granted), %0d with it empty, %0d across an edge, %0d claims of a busy ring, %0d pool reads after the quiet point",
+             ring_reads_busy, ring_reads_late, ring_reads_empty, ring_reads_open, busy_claims.size(),
+             pool_reads);
     $display("best effort: %0d cells delivered, %0d grants refunded, %0d cells dropped by a port reset, %0d grants corrupted, %0d grants left unused, %0d re-requested, %0d grants hidden by a port going off",
              total_cells, total_refunds, held_drops, lost_injected, skipped, lost_found, hidden_total);
     foreach (measures[m]) begin

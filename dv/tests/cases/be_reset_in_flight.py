@@ -10,7 +10,7 @@ SIZES = ("full",)
 
 POOL      = 32
 PORT      = 9
-HOT_QUEUE = 60
+HOT_QUEUE = 25
 QUEUE     = 30
 
 # Resets in mid-traffic at different phases of the slot

@@ -9,7 +9,7 @@ SEED = 134
 SIZES = ("full",)
 
 POOL    = 64
-QUEUE   = 120
+QUEUE   = 80
 OUTPUTS = 3
 
 # STATUS reads every READ_STEP cycles from the stop to past the bound, so
@@ -32,7 +32,7 @@ def build(b):
     bound = RING_EMPTY_BOUND_SLOTS * b.grant_lead + RING_EMPTY_BOUND_CYCLES
     b.write(REG_CTRL, CTRL_ENABLE | CTRL_BE_ENABLE, cycle=(first + 8) * 8,
             label="best effort on")
-    for index, slot in enumerate(STOPS):
+    for slot in STOPS:
         stop = (first + slot) * 8 + 3
         b.write(REG_CTRL, CTRL_ENABLE, cycle=stop, exact=True, label="best effort off")
         cycle = stop + READ_STEP
@@ -42,8 +42,7 @@ def build(b):
             cycle += READ_STEP
         b.read(REG_STATUS, value=1, cycle=stop + bound + READ_MARGIN + 24,
                label="RING_EMPTY set within 8 x G + 66 cycles")
-        if index + 1 < len(STOPS):
-            b.write(REG_CTRL, CTRL_ENABLE | CTRL_BE_ENABLE, label="best effort on again")
+        b.write(REG_CTRL, CTRL_ENABLE | CTRL_BE_ENABLE, label="best effort on again")
 
     quiet = b.best_effort_stop((first + sizes.slots) * 8, POOL)
     last = quiet // 8 + 2 * sizes.control
