@@ -375,7 +375,9 @@ Case                     Sizes      Checks                                      
                                     best-effort reset, with reserved traffic on a
                                     small calendar. TDM cells carry RV counts, and a
                                     best-effort reset of port 2 under them
-                                    re-baselines the GR refresh of input 2
+                                    re-baselines the GR refresh of input 2.
+                                    REQUEST_ERROR and UNUSED_GRANT of every
+                                    port read after the traffic
 ``engine_switch``        full       Random full demand (seed 7) written through DEMAND,
                                     START, ENGINE_DONE by ``irqwait``, ENGINE_STATUS,
                                     PERM_COUNT, ENGINE_CYCLES below 2^16 and

@@ -635,10 +635,18 @@ class eo_counter_monitor;
   // counted before their cells reach the pins.
 
   function void finish_epoch();
+    int largest;
     requests.flush();
     foreach (requests.errors[e]) begin
       add_event(requests.errors[e].port, REQUEST_ERROR, requests.errors[e].pin, 1);
     end
+    largest = 0;
+    foreach (requests.largest_credit_step[p]) begin
+      if (requests.largest_credit_step[p] > requests.largest_credit_step[largest]) largest = p;
+    end
+    $display("requests: %0d request errors, largest credit step %0d at port %0d, %0d hidden grants",
+             requests.errors.size(), requests.largest_credit_step[largest], largest,
+             requests.hidden_grants);
     foreach (tallies[t]) check_tally(tallies[t]);
     foreach (reads[r]) check_read(reads[r]);
   endfunction

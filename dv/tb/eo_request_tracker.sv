@@ -57,6 +57,7 @@ class eo_request_tracker;
   request_error_t errors[$];
   bit             unknown[];
   int             hidden_grants;
+  int unsigned    largest_credit_step[];
 
   function new(int port_count);
     ports          = port_count;
@@ -68,6 +69,7 @@ class eo_request_tracker;
     credit_waiting = new[ports];
     last_reset     = new[ports];
     unknown        = new[ports];
+    largest_credit_step = new[ports];
     start_epoch();
   endfunction
 
@@ -87,6 +89,7 @@ class eo_request_tracker;
       credit_waiting[p] = 1;
       last_reset[p]     = NEVER;
       unknown[p]        = 0;
+      largest_credit_step[p] = 0;
     end
     hidden_grants = 0;
   endfunction
@@ -238,6 +241,9 @@ class eo_request_tracker;
       end else if (((item.credit_count - credit_base[item.port]) & COUNT_MASK) >= HALF_RANGE) begin
         errors.push_back('{port: item.port, pin: item.pin});
       end else begin
+        int unsigned step;
+        step = (item.credit_count - credit_base[item.port]) & COUNT_MASK;
+        if (step > largest_credit_step[item.port]) largest_credit_step[item.port] = step;
         credit_base[item.port] = item.credit_count;
       end
     end
@@ -246,9 +252,14 @@ class eo_request_tracker;
   function void apply_grant(update_t item);
     if (last_reset[item.port] > item.effect - RESET_WINDOW) return;
     if (item.hidden) begin
+      // Only a pair with a cell outstanding can have taken the hidden grant
       hidden_grants++;
       for (int j = 0; j < ports; j++) begin
-        if (!waiting[item.port * ports + j]) spread[item.port * ports + j]++;
+        int index;
+        int unsigned outstanding;
+        index       = item.port * ports + j;
+        outstanding = (req[index] - grant[index]) & COUNT_MASK;
+        if (!waiting[index] && outstanding != 0 && outstanding < HALF_RANGE) spread[index]++;
       end
     end else if (!waiting[item.port * ports + item.target]) begin
       grant[item.port * ports + item.target] = (grant[item.port * ports + item.target] + 1) &
