@@ -609,13 +609,21 @@ first failed on RTL faults (``irq`` one cycle late after SWITCH_DONE,
 SWITCH_MISSED and PORT_ALARM, and a header beat in the cycle before
 PORT_RESET takes effect not counted), and pass since the receive valid is
 taken with the port state of its pin cycle and status bits are visible from
-the cycle after their event.
+the cycle after their event. The rows for ``counters_rate``,
+``counters_clear`` and ``counters_best_effort`` were last measured with
+``make build/results/full/<case>.log`` on the element with the credit
+scheduler fixes.
 
 ======================== ======= ==============================================
 Case                     Result  Figures
 ======================== ======= ==============================================
-``counters_rate``        Pass    1,376 counter reads exact
-``counters_clear``       Pass    768 counter reads exact
+``counters_rate``        Pass    1,376 counter reads exact, 128 of them of
+                                 UNUSED_GRANT and REQUEST_ERROR
+``counters_clear``       Pass    768 counter reads exact, 128 of them of
+                                 UNUSED_GRANT and REQUEST_ERROR
+``counters_best_effort`` Pass    133 reads of UNUSED_GRANT and REQUEST_ERROR
+                                 exact, 5 unused grants and 5 request errors
+                                 as stated by the case
 ``interrupts``           Pass    Every ``irq`` check, at full and proof size
 ``reset_first_access``   Pass    Header beats in the cycle before a port reset
                                  and in the first cycle after its release
@@ -1101,31 +1109,55 @@ counts step back when they wrap at 2^15.
 
 The results in the following table were measured with the cases of this
 section and the two cases of section 4 that send RV counts, at seed 1, on the
-element with the credit scheduler, each run as
-``make build/results/full/<case>.log``. The fill of ``be_half_calendar`` is
-target 4.
+element with the credit scheduler fixes of the review (RC-1 to RC-5), each
+run as ``make build/results/full/<case>.log``. The fill of
+``be_half_calendar`` is target 4. Reads are those of UNUSED_GRANT and
+REQUEST_ERROR.
 
 ======================== ======== ===========================================
 Case                     Result   Figures
 ======================== ======== ===========================================
 ``be_half_calendar``     pass     48,308 best-effort cells in 48,384 free
-                                  pairs over three frames, 99.84 %
+                                  pairs over three frames, 99.84 %. 64 reads
+                                  exact
 ``be_lost_grant``        pass     7,680 cells, 3 grants corrupted, found and
-                                  requested again
+                                  requested again. 64 reads exact
 ``be_idle_crc``          pass     7,680 cells, 3 grants skipped on the
-                                  corrupted slots and requested again
-``be_rebaseline``        pass     2,260 cells
-``be_lead``              pass     9,600 cells
+                                  corrupted slots and requested again. 64
+                                  reads exact
+``be_rebaseline``        pass     2,260 cells. 64 reads exact
+``be_lead``              pass     9,600 cells. 64 reads exact
 ``be_port_reset``        pass     2,909 cells, 9 dropped by the port reset,
-                                  23 grants refunded, pool 9 back to 64. It
-                                  needs the receive-port checker change
-                                  "Allow receive events in the first cycle of
-                                  a port reset", without which it stops on
-                                  a_no_event_inactive, as ``port_reset`` does
-``be_long_queue``        pass     33,400 cells, grant counts past 2^16
+                                  23 grants refunded, 2 hidden. 63 reads
+                                  checked, 45 of them exact, and REQUEST_ERROR
+                                  of port 9 not checked
+``be_long_queue``        pass     33,400 cells, grant counts past 2^16. 64
+                                  reads exact
+``be_reset_in_flight``   pass     1,735 cells, no credit-in-flight excess
+                                  across three resets. 64 reads exact
+``be_credit_outage``     pass     34,100 cells to output 5 with CREDIT_INIT
+                                  32,767. 64 reads exact
+``be_ring_empty``        pass     74 STATUS reads with the ring busy, 6 of
+                                  them after the crossbar read of the last
+                                  slot granted, 30 with it empty, none across
+                                  an edge
+``be_frame_load``        pass     Full and proof size. The refused
+                                  FRAME_LOAD lay inside the ring spans
+``be_before_switch``     pass     6,304 best-effort cells in 6,304 free pairs
+                                  before the first switchover, 100 %. 64
+                                  reads exact
+``counters_best_effort`` pass     5 unused grants and 5 request errors, as
+                                  the case states. 133 reads exact
 ``basic`` (full, proof)  pass     GR refresh of every pair
-``credit_pool``          pass
+``credit_pool``          pass     63 reads exact, REQUEST_ERROR of port 1
+                                  not checked (receive disabled after
+                                  traffic)
 ======================== ======== ===========================================
+
+The proof-size ``be_frame_load`` was also run with this testbench on the RTL
+before the fixes, where it fails because the FRAME_LOAD is accepted. The
+event counts of ``counters_best_effort`` were shown to fail the case when one
+of them is changed by one in a copy of its stimulus.
 
 10.7 Limits
 -----------
