@@ -94,6 +94,15 @@ exceed the pool and raise the credit alarm. CTRL with ENABLE and BE_ENABLE
 both set also stops it outside a best-effort epoch, and either bit alone
 cannot lead to a grant.
 
+In a best-effort epoch the model does not follow grants. It takes RING_EMPTY
+as possibly clear from the CTRL write that enables best effort until
+8 x G + 66 cycles after the latest effect cycle of the write that clears it,
+and a GRANT_LEAD, CREDIT_INIT or FRAME_LOAD write decided in that span stops
+the generator, unless the case marks it ``ringbusy`` (section 10.4). CREDIT_INIT
+writes whose bits 15:0 exceed 32,767 are refused. After a BE_RESET in a
+best-effort epoch the pool and CREDIT_ERROR of that port are left to the
+scoreboard, because the pool is loaded less the grants in flight.
+
 2.3 Undecided cycles
 --------------------
 
