@@ -518,8 +518,9 @@ above PORTS - 1 is ignored without an error.
 
 A grant is hidden when its input was schedulable in cycle c(t) but its
 carrying cell did not leave because the port went off. The tracker then
-allows one more grant on every pair of that input, and a request error that
-depends on it makes REQUEST_ERROR of that port unchecked for the epoch. The
+allows one more grant on every pair of that input with a cell outstanding,
+and a request error that depends on it makes REQUEST_ERROR of that port
+unchecked for the epoch. The
 hidden grant may name any free output without a visible grant in its slot, so
 each of them may count one more unused grant.
 
