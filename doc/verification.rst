@@ -1140,13 +1140,17 @@ Case                     Result   Figures
 ``be_port_reset``        pass     2,909 cells, 9 dropped by the port reset,
                                   23 grants refunded, 2 hidden. 63 reads
                                   checked, 45 of them exact, and REQUEST_ERROR
-                                  of port 9 not checked
-``be_long_queue``        pass     33,400 cells, grant counts past 2^16. 64
-                                  reads exact
+                                  of port 9 not checked, because a report
+                                  equal to the grant count met a pair that a
+                                  hidden grant may have served
+``be_long_queue``        pass     33,400 cells, grant counts past 2^16, 187
+                                  request errors from the reports past the
+                                  limit. 64 reads exact
 ``be_reset_in_flight``   pass     1,735 cells, no credit-in-flight excess
                                   across three resets. 64 reads exact
 ``be_credit_outage``     pass     34,100 cells to output 5 with CREDIT_INIT
-                                  32,767. 64 reads exact
+                                  32,767, one credit step of 32,767 after the
+                                  outage and no request error. 64 reads exact
 ``be_ring_empty``        pass     74 STATUS reads with the ring busy, 6 of
                                   them after the crossbar read of the last
                                   slot granted, 30 with it empty, none across
@@ -1159,9 +1163,10 @@ Case                     Result   Figures
 ``counters_best_effort`` pass     5 unused grants and 5 request errors, as
                                   the case states. 133 reads exact
 ``basic`` (full, proof)  pass     GR refresh of every pair
-``credit_pool``          pass     63 reads exact, REQUEST_ERROR of port 1
-                                  not checked (receive disabled after
-                                  traffic)
+``credit_pool``          pass     436 request errors where the RV counts
+                                  wrap at 2^15. 63 reads exact, REQUEST_ERROR
+                                  of port 1 not checked (receive disabled
+                                  after traffic)
 ======================== ======== ===========================================
 
 The proof-size ``be_frame_load`` was also run with this testbench on the RTL
