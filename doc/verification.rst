@@ -546,7 +546,8 @@ run prints ``counters: N reads checked, M not checked`` and the number of
 header beats that met the first cycle after a port reset, and a second line
 with the number of UNUSED_GRANT and REQUEST_ERROR reads, how many of them
 were exact, and the number of event counts that the case states (``tally``
-records, section 10.4). With
+records, section 10.4). Each epoch also prints its request errors, the
+largest credit step taken and the number of hidden grants. With
 ``+counter_diag`` it also prints, per group of counters, the range of pin to
 read and pin to count delays that explains every read.
 
