@@ -8,9 +8,9 @@ from eo_ref_model import (CREDIT_INIT_MAX, CTRL_BE_ENABLE, CTRL_ENABLE, REG_CRED
 SEED = 133
 SIZES = ("full",)
 
-POOL   = 64
-PORT   = 5
-QUEUE  = 1_100
+POOL    = 64
+PORT    = 5
+QUEUE   = 1_100
 REFUSED = (0x8000, 40_000, 0xFFFF)
 
 # Line card 5 sends nothing while the element spends the whole pool of
@@ -45,8 +45,7 @@ def build(b):
 
     outage = (first + 4, first + 8 + CREDIT_INIT_MAX * sizes.slots // len(sizes.data_rows())
               + OUTAGE_SLACK_SLOTS)
-    remaining = sizes.ports - 1
-    remaining = remaining * QUEUE - CREDIT_INIT_MAX
+    remaining = (sizes.ports - 1) * QUEUE - CREDIT_INIT_MAX
     stop = outage[1] + remaining * sizes.slots // len(sizes.data_rows()) + 600
     quiet = b.best_effort_stop(stop * 8, POOL, pools={PORT: CREDIT_INIT_MAX})
     last = quiet // 8 + 2 * sizes.control
