@@ -214,9 +214,14 @@ class eo_request_tracker;
         spread[index]  = 0;
         waiting[index] = 0;
       end else begin
+        // A grant never passes the request count, so the hidden grants a
+        // pair may hold are at most its outstanding count
         back     = ((item.count - req[index]) & COUNT_MASK) >= HALF_RANGE;
         lead_all = 1;
         lead_any = 0;
+        if (spread[index] > int'((req[index] - grant[index]) & COUNT_MASK)) begin
+          spread[index] = int'((req[index] - grant[index]) & COUNT_MASK);
+        end
         for (int extra = 0; extra <= spread[index]; extra++) begin
           bit lead;
           lead     = ((item.count - grant[index] - extra) & COUNT_MASK) >= HALF_RANGE;
