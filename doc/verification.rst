@@ -519,8 +519,8 @@ above PORTS - 1 is ignored without an error.
 A grant is hidden when its input was schedulable in cycle c(t) but its
 carrying cell did not leave because the port went off. The tracker then
 allows one more grant on every pair of that input with a cell outstanding,
-and a request error that depends on it makes REQUEST_ERROR of that port
-unchecked for the epoch. The
+never more than the outstanding count, and a request error that depends on
+it makes REQUEST_ERROR of that port unchecked for the epoch. The
 hidden grant may name any free output without a visible grant in its slot, so
 each of them may count one more unused grant.
 
@@ -1139,11 +1139,9 @@ Case                     Result   Figures
 ``be_rebaseline``        pass     2,260 cells. 64 reads exact
 ``be_lead``              pass     9,600 cells. 64 reads exact
 ``be_port_reset``        pass     2,909 cells, 9 dropped by the port reset,
-                                  23 grants refunded, 2 hidden. 63 reads
-                                  checked, 45 of them exact, and REQUEST_ERROR
-                                  of port 9 not checked, because a report
-                                  equal to the grant count met a pair that a
-                                  hidden grant may have served
+                                  23 grants refunded, 2 hidden. 64 reads
+                                  checked, 46 of them exact and 18 within the
+                                  range that the hidden grants allow
 ``be_long_queue``        pass     33,400 cells, grant counts past 2^16, 187
                                   request errors from the reports past the
                                   limit. 64 reads exact
