@@ -94,6 +94,15 @@ exceed the pool and raise the credit alarm. CTRL with ENABLE and BE_ENABLE
 both set also stops it outside a best-effort epoch, and either bit alone
 cannot lead to a grant.
 
+In a best-effort epoch the model does not follow grants. It takes RING_EMPTY
+as possibly clear from the CTRL write that enables best effort until
+8 x G + 66 cycles after the latest effect cycle of the write that clears it,
+and a GRANT_LEAD, CREDIT_INIT or FRAME_LOAD write decided in that span stops
+the generator, unless the case marks it ``ringbusy`` (section 10.4). CREDIT_INIT
+writes whose bits 15:0 exceed 32,767 are refused. After a BE_RESET in a
+best-effort epoch the pool and CREDIT_ERROR of that port are left to the
+scoreboard, because the pool is loaded less the grants in flight.
+
 2.3 Undecided cycles
 --------------------
 
@@ -157,9 +166,11 @@ End                  Bound          Reason
 ==================== ============== ==============================================
 Earliest completion  1,336 cycles   1,008 shadow writes at six per slot, less one
                                     slot for a start in mid-slot
-Latest completion    300,000        Test limit, far below the 4,000,000 of the
-                                    target, so the cases stay short. A longer
-                                    run fails the case
+Latest completion    60,000         Test limit, about twice the longest run of
+                                    ``make engine-spacing`` (30,857 cycles) and
+                                    far below the 4,000,000 of the target, which
+                                    the schedule unit testbench measures. A
+                                    longer run fails the case
 Demand error         irqwait limit  Not specified, so the case sets it (8,192
                                     cycles in ``engine_demand_error``)
 Abort                100,000        Settle limit of the engine testbench
@@ -169,7 +180,7 @@ While the engine is busy, ENGINE_STATUS reads BUSY and the bits of the last
 run are known only where they were clear, because the specification does not
 say whether START clears them. Every shadow row that the run changes is
 unknown from START to completion, and it stays unknown after an abort.
-ENGINE_CYCLES is checked only to lie below 2^19, which holds for any run
+ENGINE_CYCLES is checked only to lie below 2^16, which holds for any run
 within the limit.
 
 START is written in an exact cycle after the slowest legal completion of the
@@ -181,7 +192,7 @@ after the one that holds the scheduler position of the latest possible arm
 decision, so the arm is accepted for any completion cycle and leaves at least
 one frame before the cut-off. The stimulus gives the latest decision, the
 cut-off and the margin in a comment. A case that switches to an engine
-calendar therefore runs for more than 300,000 cycles.
+calendar therefore runs for more than 60,000 cycles after START.
 
 The audit of section 7 rebuilds the calendar of an accepted START from the
 accepted DEMAND writes with the schedule engine reference model, and an
@@ -373,10 +384,12 @@ Case                     Sizes      Checks                                      
                                     best-effort reset, with reserved traffic on a
                                     small calendar. TDM cells carry RV counts, and a
                                     best-effort reset of port 2 under them
-                                    re-baselines the GR refresh of input 2
+                                    re-baselines the GR refresh of input 2.
+                                    REQUEST_ERROR and UNUSED_GRANT of every
+                                    port read after the traffic
 ``engine_switch``        full       Random full demand (seed 7) written through DEMAND,
                                     START, ENGINE_DONE by ``irqwait``, ENGINE_STATUS,
-                                    PERM_COUNT, ENGINE_CYCLES below 2^19 and
+                                    PERM_COUNT, ENGINE_CYCLES below 2^16 and
                                     SHADOW_VALID read, arm after the latest
                                     completion, two frames on the engine calendar
 ``engine_full_port``     full       Directed ``full_port`` demand (input 5 to output 9
@@ -412,10 +425,10 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ``port_reset``           25,712     1,951     0        11,157   12,802   1,157
 ``rst_n``                44,659     3,625     1        14,942   25,218   1,632
 ``registers``            18,520     1,802     62       4,953    9,671    0
-``engine_switch``        4,046,928  1,068     0        60,882   12,230   1,184
-``engine_full_port``     4,039,256  1,066     0        1,665    35,231   0
+``engine_switch``        106,576    1,068     0        60,882   12,230   1,184
+``engine_full_port``     98,904     1,066     0        1,669    35,227   0
 ``engine_demand_error``  72,528     3,870     2        134,481  91,823   0
-``engine_busy_rules``    4,145,752  1,084     6        34,272   2,624    0
+``engine_busy_rules``    205,400    1,084     6        34,272   2,624    0
 ``counters_rate``        43,816     3,036     0        64,503   46,953   0
 ``counters_clear``       37,744     2,801     0        53,356   33,812   0
 ``interrupts``           20,568     1,671     2        9,804    8,660    0
@@ -481,22 +494,60 @@ MISSING                  An idle cell, or no cell, at the transmit pins in a
                          slot whose source row reserves the output, from a
                          calendar mirror built from the accepted CAL_DATA,
                          CAL_ACCESS, SWITCH_FRAME and SWITCH_CTRL accesses
-UNUSED_GRANT,            Zero while CTRL.BE_ENABLE has never been set and no
-REQUEST_ERROR            good header has carried RV or CV in the epoch,
-                         otherwise not checked
+UNUSED_GRANT             Every grant seen in an RV header at the transmit pins
+                         whose best-effort cell does not leave its output in
+                         the departure slot of the grant. Zero in an epoch
+                         without best effort
+REQUEST_ERROR            Request and credit counts of every good header in
+                         SYNC, applied to req, grant and the credit baseline of
+                         every pair and port by the rules of section 9 of the
+                         Interface Specification, with the grants seen at the
+                         transmit pins and the BE_RESET writes on the bus
 ======================== =====================================================
+
+The request and credit state is kept by ``dv/tb/eo_request_tracker.sv``. It
+applies the updates of one port in the order of section 9.4 of the Interface
+Specification: a BE_RESET in the cycle after its write completes, a header
+four cycles after its beat 0 at the receive pins, and the grants of slot t
+twelve cycles before the departure that carries them, which is cycle
+c(t + 1) - 2. A grant leaves the grant count alone when a BE_RESET of its input
+took effect in the eight cycles before. A request count that moves req back by
+2^15 or more, or leads the grant count by 2^15 or more, is a request error and
+is ignored, and so is a credit count that steps back. A request for an output
+above PORTS - 1 is ignored without an error.
+
+A grant is hidden when its input was schedulable in cycle c(t) but its
+carrying cell did not leave because the port went off. The tracker then
+allows one more grant on every pair of that input with a cell outstanding,
+never more than the outstanding count, and a request error that depends on
+it makes REQUEST_ERROR of that port unchecked for the epoch. The
+hidden grant may name any free output without a visible grant in its slot, so
+each of them may count one more unused grant.
+
+The specification does not fix the count cycles of these two counters. The
+monitor places an unused grant at the first cycle of its departure slot,
+which lies between its refund cycles T(t) + 43 and T(d), and a request error
+at beat 0 of its header at the receive pins. It allows the count from 8
+cycles before to 40 cycles after that cycle for an unused grant, and up to
+64 cycles after it for a request error. A read inside that span of an event
+is checked against a range, and every other read is exact.
 
 CTRL, PORT_CTRL and FRAME_LOAD writes change the monitor's state in the cycle
 after they complete. Every counter read is compared at the end of its epoch
 with the count rule of section 11.1 of the Interface Specification, so an
 event counted before its cell reaches the pins is still placed correctly.
-The value must be exact. An event whose existence the monitor cannot decide
+The value must be exact, except as described above for UNUSED_GRANT and
+REQUEST_ERROR. An event whose existence the monitor cannot decide
 widens the expected value to a range: a slot with ``tx_valid`` low at an
 output that a calendar may reserve, or a row that the schedule engine wrote.
 The receive counters of a port that is disabled after traffic are not
 checked, because the specification does not give the state it keeps. Every
 run prints ``counters: N reads checked, M not checked`` and the number of
-header beats that met the first cycle after a port reset. With
+header beats that met the first cycle after a port reset, and a second line
+with the number of UNUSED_GRANT and REQUEST_ERROR reads, how many of them
+were exact, and the number of event counts that the case states (``tally``
+records, section 10.4). Each epoch also prints its request errors, the
+largest credit step taken and the number of hidden grants. With
 ``+counter_diag`` it also prints, per group of counters, the range of pin to
 read and pin to count delays that explains every read.
 
@@ -569,13 +620,21 @@ first failed on RTL faults (``irq`` one cycle late after SWITCH_DONE,
 SWITCH_MISSED and PORT_ALARM, and a header beat in the cycle before
 PORT_RESET takes effect not counted), and pass since the receive valid is
 taken with the port state of its pin cycle and status bits are visible from
-the cycle after their event.
+the cycle after their event. The rows for ``counters_rate``,
+``counters_clear`` and ``counters_best_effort`` were last measured with
+``make build/results/full/<case>.log`` on the element with the credit
+scheduler fixes.
 
 ======================== ======= ==============================================
 Case                     Result  Figures
 ======================== ======= ==============================================
-``counters_rate``        Pass    1,376 counter reads exact
-``counters_clear``       Pass    768 counter reads exact
+``counters_rate``        Pass    1,376 counter reads exact, 128 of them of
+                                 UNUSED_GRANT and REQUEST_ERROR
+``counters_clear``       Pass    768 counter reads exact, 128 of them of
+                                 UNUSED_GRANT and REQUEST_ERROR
+``counters_best_effort`` Pass    133 reads of UNUSED_GRANT and REQUEST_ERROR
+                                 exact, 5 unused grants and 5 request errors
+                                 as stated by the case
 ``interrupts``           Pass    Every ``irq`` check, at full and proof size
 ``reset_first_access``   Pass    Header beats in the cycle before a port reset
                                  and in the first cycle after its release
@@ -592,9 +651,8 @@ The following points are not covered:
 
 * Counter wrap is not reached. At one event per slot a counter needs 2^35
   cycles (86 s of element time) to wrap, against about 50,000 cycles per case.
-* UNUSED_GRANT, REQUEST_ERROR, the CREDIT_ERROR alarm and the credit effect of
-  a best-effort reset wait for the credit scheduler. A best-effort reset is
-  only shown to leave the reserved traffic and the counters unchanged.
+* The count cycles of UNUSED_GRANT and REQUEST_ERROR are not specified, so a
+  read near one of their events is checked against a range (section 6.2).
 * INTERNAL_ERROR cannot be raised by any legal demand. ENGINE_DONE and
   DEMAND_ERROR are seen through ``irqwait`` in the engine cases, whose end
   cycle is not known to the testbench.
@@ -854,6 +912,14 @@ Request report       At most 32,767 above the known grant count, except in
                      an ``overrun`` window
 Best-effort cell     Taken by the egress of the output port, whose line card
 received             returns one credit in its next header
+Best-effort reset    CV held clear from one slot before the write until the
+                     reset takes effect, so the first credit count after it
+                     covers every cell that left before it
+``skip``             Granted slot sent as an idle cell, and the cell
+                     requested again
+``fault``            One header with a request count 1,000 behind, a request
+                     count 40,000 ahead of the known grant count, a credit
+                     count 1,000 behind, or both of the first and third
 ==================== =========================================================
 
 10.2 Scoreboard checks
@@ -890,8 +956,20 @@ No loss                  Every cell sent by a line card leaves, unless its
                          refunded grant
 Free output slot         Idle cell with a zero payload when no cell is due
 Credits in flight        Grants to an output, less refunds and credits
-                         returned, never above the pool of the output, except
-                         after a best-effort reset of that port
+                         returned, never above the pool of the output, also
+                         across a best-effort reset of that port
+Pool after a reset       CREDIT_POOL after the quiet point equals CREDIT_INIT
+                         less the cells that left the port between the reset
+                         and the credit count the element takes as its new
+                         baseline. CREDIT_ERROR is set only when that count
+                         misses a cell that left before the reset
+RING_EMPTY               Bit 0 of every STATUS read in a best-effort epoch is
+                         clear when the span from the setup to the completion
+                         of the read lies inside c(t) + 2 to T(t) + 48 of the
+                         slots granted, set when it meets none of them, and
+                         not checked across an edge
+Busy ring                An access marked ``ringbusy`` lies wholly inside
+                         those spans
 Port reset               No grant to or from a ``held`` port decided while
                          the reset is held
 Quiet point              No grant due, every queue empty and every credit
@@ -900,7 +978,13 @@ Quiet point              No grant due, every queue empty and every credit
 
 CREDIT_POOL reads after the quiet point expect CREDIT_INIT. The model gives
 that value only after the quiet point and once the ring is empty, because
-every credit has then come back, and leaves the pool unknown otherwise.
+every credit has then come back, and leaves the pool unknown otherwise. After
+a best-effort reset under traffic the model leaves the pool and CREDIT_ERROR
+of that port to the scoreboard, which finds the cells counted in the new
+credit baseline from the headers its line card sent. Every slot t with a
+requested pair grants, because the matching is maximal, so the spans of
+RING_EMPTY follow from the grants at the pins. A grant hidden by its input
+going off is placed with the lead in force.
 
 10.3 Target 4
 -------------
@@ -938,6 +1022,16 @@ held PORT RESET RELEASE          Cycles of the PORT_RESET and release writes
 bereset PORT CYCLE               Cycle of a BE_RESET write
 quiet CYCLE                      Quiet point
 measure LABEL FIRST LAST SUM     Fill of the departures in FIRST to LAST
+skip PORT CYCLE COUNT            Line card PORT leaves its next COUNT grants
+                                 from CYCLE on unused
+fault PORT CYCLE KIND            The next good header of line card PORT from
+                                 CYCLE on carries a faulty count, KIND
+                                 ``back``, ``lead``, ``credit`` or ``both``
+tally PORT COUNTER COUNT         The case makes COUNT events of COUNTER at PORT
+                                 (``all`` for the sum over the ports), and the
+                                 counter monitor must count exactly that many
+ringbusy                         The access on the line before needs a grant in
+                                 the ring, which the model takes as given
 ================================ =============================================
 
 In the expectation file a free output slot is a ``be PORT CYCLE`` record,
@@ -983,52 +1077,111 @@ Case                     Checks                                               Re
                          cards of ports 4, 17 and 30, the stranded cells
                          requested again and delivered, pools back to
                          CREDIT_INIT
+``be_reset_in_flight``   Every input backlogged to output 9 (pool 32), which  RC-1
+                         is never reserved, three BE_RESETs of port 9 at
+                         different slot phases with grants in flight, the
+                         credits in flight never above the pool, pool and
+                         CREDIT_ERROR after the quiet point from the
+                         scoreboard
+``be_credit_outage``     CREDIT_INIT of 0x8000, 40,000 and 0xFFFF refused     RC-2
+                         and 32,767 taken for port 5, line card 5 silent
+                         while the element spends that whole pool, then a
+                         credit return of 32,767 in one header, taken without
+                         a request error, and the rest of the queues to
+                         output 5 delivered
+``be_ring_empty``        Best effort stopped twice under backlog with STATUS  RC-3
+                         read every 5 cycles up to 8 x G + 130 cycles later,
+                         RING_EMPTY from the scoreboard and set by the bound
+``be_frame_load``        Full and proof size. Best effort stopped before the  RC-4
+                         last line-card slot, the element disabled after the
+                         last receive beat, FRAME_LOAD refused while the last
+                         grants are in flight (``ringbusy``), then taken
+                         after the bound and read back through TIMER
+``be_before_switch``     Best effort on with no calendar loaded, every input  RC-5
+                         backlogged to every output, fill of the free pairs
+                         over 200 slots before the first switchover, then a
+                         switch to a 50 % calendar
+``counters_best_effort`` Five grants left unused at line cards 11 and 20,
+                         four faulty headers of line card 6 making five
+                         request errors, REQUEST_ERROR read after each and
+                         cleared under traffic, every UNUSED_GRANT and
+                         REQUEST_ERROR read under traffic and after the
+                         quiet point, event counts stated with ``tally``
 ======================== ==================================================== =============
+
+Every case that stops best effort with a quiet point also reads UNUSED_GRANT,
+REQUEST_ERROR and CREDIT_ERROR of every port after it, and
+``be_half_calendar`` reads UNUSED_GRANT and REQUEST_ERROR of every port under
+full load. The case ``credit_pool`` reads them after its RV traffic, whose
+counts step back when they wrap at 2^15.
 
 10.6 Results
 ------------
 
 The results in the following table were measured with the cases of this
 section and the two cases of section 4 that send RV counts, at seed 1, on the
-element with the credit scheduler, each run as
-``make build/results/full/<case>.log``. The fill of ``be_half_calendar`` is
-target 4.
+element with the credit scheduler fixes of the review (RC-1 to RC-5), each
+run as ``make build/results/full/<case>.log``. The fill of
+``be_half_calendar`` is target 4. Reads are those of UNUSED_GRANT and
+REQUEST_ERROR.
 
 ======================== ======== ===========================================
 Case                     Result   Figures
 ======================== ======== ===========================================
 ``be_half_calendar``     pass     48,308 best-effort cells in 48,384 free
-                                  pairs over three frames, 99.84 %
+                                  pairs over three frames, 99.84 %. 64 reads
+                                  exact
 ``be_lost_grant``        pass     7,680 cells, 3 grants corrupted, found and
-                                  requested again
+                                  requested again. 64 reads exact
 ``be_idle_crc``          pass     7,680 cells, 3 grants skipped on the
-                                  corrupted slots and requested again
-``be_rebaseline``        pass     2,260 cells
-``be_lead``              pass     9,600 cells
+                                  corrupted slots and requested again. 64
+                                  reads exact
+``be_rebaseline``        pass     2,260 cells. 64 reads exact
+``be_lead``              pass     9,600 cells. 64 reads exact
 ``be_port_reset``        pass     2,909 cells, 9 dropped by the port reset,
-                                  23 grants refunded, pool 9 back to 64. It
-                                  needs the receive-port checker change
-                                  "Allow receive events in the first cycle of
-                                  a port reset", without which it stops on
-                                  a_no_event_inactive, as ``port_reset`` does
-``be_long_queue``        pass     33,400 cells, grant counts past 2^16
+                                  23 grants refunded, 2 hidden. 64 reads
+                                  checked, 46 of them exact and 18 within the
+                                  range that the hidden grants allow
+``be_long_queue``        pass     33,400 cells, grant counts past 2^16, 187
+                                  request errors from the reports past the
+                                  limit. 64 reads exact
+``be_reset_in_flight``   pass     1,735 cells, no credit-in-flight excess
+                                  across three resets. 64 reads exact
+``be_credit_outage``     pass     34,100 cells to output 5 with CREDIT_INIT
+                                  32,767, one credit step of 32,767 after the
+                                  outage and no request error. 64 reads exact
+``be_ring_empty``        pass     74 STATUS reads with the ring busy, 6 of
+                                  them after the crossbar read of the last
+                                  slot granted, 30 with it empty, none across
+                                  an edge
+``be_frame_load``        pass     Full and proof size. The refused
+                                  FRAME_LOAD lay inside the ring spans
+``be_before_switch``     pass     6,304 best-effort cells in 6,304 free pairs
+                                  before the first switchover, 100 %. 64
+                                  reads exact
+``counters_best_effort`` pass     5 unused grants and 5 request errors, as
+                                  the case states. 133 reads exact
 ``basic`` (full, proof)  pass     GR refresh of every pair
-``credit_pool``          pass
+``credit_pool``          pass     436 request errors where the RV counts
+                                  wrap at 2^15. 63 reads exact, REQUEST_ERROR
+                                  of port 1 not checked (receive disabled
+                                  after traffic)
 ======================== ======== ===========================================
+
+The proof-size ``be_frame_load`` was also run with this testbench on the RTL
+before the fixes, where it fails because the FRAME_LOAD is accepted. The
+event counts of ``counters_best_effort`` were shown to fail the case when one
+of them is changed by one in a copy of its stimulus.
 
 10.7 Limits
 -----------
 
 The following points are not covered by the best-effort cases:
 
-* REQUEST_ERROR and UNUSED_GRANT counts are not compared, because the model
-  does not track grants. A report past the limit that the element took would
-  give the same outstanding count modulo 2^16, so ``be_long_queue`` shows
-  that such reports do no harm, not that they are refused and counted.
-* The in-flight bound of an output is not checked after a best-effort reset
-  of that port, because the reset gives the pool back whatever is in flight.
-* CREDIT_ERROR and PORT_ALARM are masked in best-effort epochs, because a
-  best-effort reset under traffic may or may not overflow a pool.
+* A read of UNUSED_GRANT or REQUEST_ERROR near one of its events is checked
+  against a range, because the count cycles are not specified.
+* A request error that depends on a hidden grant leaves REQUEST_ERROR of its
+  port unchecked for the epoch.
 * FRAME_LOAD is not used in a best-effort epoch, because the scoreboard
   derives frame numbers from the cycle count.
 

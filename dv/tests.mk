@@ -10,7 +10,8 @@ TB_DIR        := dv/tb
 TB_SOURCES    := $(TB_DIR)/eo_tb_pkg.sv $(TB_DIR)/eo_tb_top.sv
 TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv \
                  $(TB_DIR)/eo_be_line_card.sv $(TB_DIR)/eo_be_scoreboard.sv
-TB_INCLUDES   += $(TB_DIR)/eo_regs_map.sv $(TB_DIR)/eo_counter_monitor.sv $(TB_DIR)/eo_irq_monitor.sv
+TB_INCLUDES   += $(TB_DIR)/eo_regs_map.sv $(TB_DIR)/eo_counter_monitor.sv $(TB_DIR)/eo_irq_monitor.sv \
+                 $(TB_DIR)/eo_request_tracker.sv
 TB_DPI        := $(TB_DIR)/eo_regs_dpi.c
 TB_REGS_H     := sw/eo_regs.h
 TB_RTL_LIST   ?= rtl/eo_top.f
@@ -28,9 +29,10 @@ CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
                  crc_delineation gap port_reset rst_n registers credit_pool engine_switch \
                  engine_full_port engine_demand_error engine_busy_rules \
                  be_half_calendar be_long_queue be_rebaseline be_port_reset be_idle_crc \
-                 be_lead be_lost_grant \
-                 counters_rate counters_clear interrupts reset_first_access
-CASES_PROOF   ?= basic interrupts
+                 be_lead be_lost_grant be_reset_in_flight be_credit_outage be_ring_empty \
+                 be_frame_load be_before_switch \
+                 counters_rate counters_clear counters_best_effort interrupts reset_first_access
+CASES_PROOF   ?= basic interrupts be_frame_load
 
 TB_VERILATOR_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ps/1ps --assert -Wall \
                       --x-initial unique --x-assign unique \

@@ -31,6 +31,8 @@ WORST_ACCESS        = 2 + model.ACCESS_LIMIT
 ARM_MARGIN_CYCLES   = 256
 ARM_MARGIN_SHARE    = 8
 
+BEST_EFFORT_COUNTERS = ("UNUSED_GRANT", "REQUEST_ERROR")
+
 # ============================================================================
 # Case builder
 # ============================================================================
@@ -71,6 +73,7 @@ class CaseBuilder:
         self.frame_offset = 0
         self.grant_lead = model.GRANT_LEAD_RESET
         self.cal_mirror = [0] * sizes.data_words
+        self.be_reset_ports = set()
         return self.epoch
 
     def set_link(self, port, offset, delay):
@@ -125,6 +128,15 @@ class CaseBuilder:
 
     def read(self, addr, mask=0xFFFFFFFF, **options):
         return self.access(False, addr, mask=mask, **options)
+
+    def ring_busy(self, op):
+        """The case needs a grant in the ring over the whole access.
+
+        The model then takes RING_EMPTY as clear, and the best-effort
+        scoreboard checks it from the grants at the pins.
+        """
+        op.ring_busy = True
+        op.notes.append("ring holds a grant, checked by the scoreboard")
 
     def irqwait(self, limit, rise, label=""):
         self.epoch.ops.append(model.IrqWait(limit=limit, label=label))
@@ -390,7 +402,7 @@ class CaseBuilder:
         for port, size in enumerate(credit_init):
             self.epoch.records.append(f"pool {port} {size}")
 
-    def best_effort_start(self, calendar, pool):
+    def best_effort_start(self, calendar, pool, link_max=model.SKEW_MAX):
         """Pools, line cards, enables and a switch to calendar, before best effort.
 
         Returns the sync slot, the first slot of the calendar and the row
@@ -398,7 +410,7 @@ class CaseBuilder:
         """
         sizes = self.sizes
         self.new_epoch()
-        self.random_links()
+        self.random_links(high=link_max)
         for port in range(sizes.ports):
             self.write(model.REG_CREDIT_INIT + 4 * port, pool)
         self.best_effort([pool] * sizes.ports)
@@ -411,7 +423,7 @@ class CaseBuilder:
             return calendar[slot_index % sizes.slots] if slot_index >= first else None
         return sync, first, rows
 
-    def best_effort_stop(self, cycle, pool, label="best effort off"):
+    def best_effort_stop(self, cycle, pool, label="best effort off", pools=None):
         """CTRL write that stops grants, a quiet point and pool reads after it.
 
         The quiet point leaves room for the ring to empty, the last cell to
@@ -422,10 +434,20 @@ class CaseBuilder:
         ring = (self.grant_lead + 6 + 2) * model.SLOT_CYCLES
         quiet = self.worst + ring + model.TX_PIN_CYCLE + 8 * model.SLOT_CYCLES
         self.quiet(quiet)
+
+        # After a best-effort reset under traffic the scoreboard gives the pool
         for port in range(self.sizes.ports):
-            self.read(model.REG_CREDIT_POOL + 4 * port, value=pool,
-                      cycle=quiet if not port else 0,
+            reset = port in self.be_reset_ports
+            size = (pools or {}).get(port, pool)
+            self.read(model.REG_CREDIT_POOL + 4 * port, value=None if reset else size,
+                      mask=0 if reset else 0xFFFFFFFF, cycle=quiet if not port else 0,
                       label="pools back to CREDIT_INIT" if not port else "")
+        for port in range(self.sizes.ports):
+            reset = port in self.be_reset_ports
+            self.read(model.REG_PORT_STATUS + 4 * port, mask=0 if reset else model.STATUS_CREDIT,
+                      value=None if reset else 0,
+                      label="no credit error" if not port else "")
+        self.read_counters(BEST_EFFORT_COUNTERS, label="best-effort counters after the quiet point")
         return quiet
 
     def queue(self, port, output, cycle, count):
@@ -444,26 +466,65 @@ class CaseBuilder:
         self.epoch.records.append(f"held {port} {reset} {release}")
 
     def best_effort_reset(self, port, cycle):
+        self.be_reset_ports.add(port)
         self.epoch.records.append(f"bereset {port} {cycle}")
 
     def quiet(self, cycle):
         self.epoch.quiet = cycle
         self.epoch.records.append(f"quiet {cycle}")
 
-    def be_traffic(self, first, last, rows, errors=None):
+    def skip_grants(self, port, cycle, count):
+        """The line card leaves its next count grants from cycle on unused."""
+        self.epoch.records.append(f"skip {port} {cycle} {count}")
+
+    def fault(self, port, cycle, kind):
+        """The next good header of the line card from cycle on carries a faulty count.
+
+        kind is back (request count 1,000 behind), lead (request count 40,000
+        ahead of the known grant count), credit (credit count 1,000 behind) or
+        both (back and credit in one header).
+        """
+        if kind not in ("back", "lead", "credit", "both"):
+            raise ValueError(f"{self.name}: fault kind {kind}")
+        self.epoch.records.append(f"fault {port} {cycle} {kind}")
+
+    def tally(self, port, counter, count):
+        """Events of one counter that the case makes, port None for the sum."""
+        if counter not in model.COUNTER_NAMES:
+            raise ValueError(f"{self.name}: counter {counter}")
+        where = "all" if port is None else port
+        self.epoch.records.append(f"tally {where} {counter} {count}")
+
+    def read_counters(self, names, cycle=0, label=""):
+        """One read of each named counter of every port, checked by the counter monitor."""
+        first = True
+        for port in range(self.sizes.ports):
+            for name in names:
+                index = model.COUNTER_NAMES.index(name)
+                self.read(model.REG_COUNTER + 64 * port + 4 * index, mask=0,
+                          cycle=cycle if first else 0, label=label if first else "")
+                first = False
+
+    def be_traffic(self, first, last, rows, errors=None, silent=None):
         """TDM cells in reserved input slots and best-effort slots elsewhere.
 
         rows(slot_index) gives the calendar row in force, or None. A best-effort
         slot is sent as a best-effort cell when the line card holds a grant for
-        it and as an idle cell otherwise.
+        it and as an idle cell otherwise. silent maps a port to the first and
+        last slot in which its line card sends nothing.
         """
         sizes = self.sizes
+        silent = silent or {}
         for slot_index in range(first, last + 1):
             if sizes.is_control(slot_index % sizes.slots):
                 continue
             row = rows(slot_index)
             busy = set() if row is None else {int(e) & 0x1F for e in row if int(e) & 0x80}
             for port in range(sizes.ports):
+                if port in silent and silent[port][0] <= slot_index <= silent[port][1]:
+                    if port in busy:
+                        raise ValueError(f"{self.name}: silent port {port} is reserved")
+                    continue
                 if port in busy:
                     self.place(port, slot_index, {})
                     continue
@@ -484,6 +545,8 @@ class CaseBuilder:
             if sizes.is_control(slot_index % sizes.slots):
                 continue
             row = rows(slot_index)
+            if row is None:
+                row = [0] * sizes.ports
             used = {int(e) & 0x1F for e in row if int(e) & 0x80}
             free_outputs = sum(1 for e in row if not int(e) & 0x80)
             capacity += min(sizes.ports - len(used), free_outputs)

@@ -8,6 +8,12 @@ class eo_be_line_card extends eo_line_card;
   localparam int LEAD_MIN      = 2;
   localparam int LEAD_MAX      = 57;
 
+  // Faulty counts sent on purpose: a step back of the request or credit
+  // count, and a request count that leads the grant count by 2^15 or more
+  localparam int FAULT_STEP    = 1000;
+  localparam int FAULT_LEAD    = 40000;
+  localparam int CREDIT_LOG_DEPTH = 16;
+
   int          ports;
   int          slots;
   bit          enabled;
@@ -36,14 +42,24 @@ class eo_be_line_card extends eo_line_card;
   bit          tx_error_armed;
   window_t     overrun;
   int          rebaseline_until;
+  window_t     credit_holds[$];
+  window_t     skip;
+  int          skip_left;
+  be_fault_t   faults[$];
 
   // Statistics
   int          cells_sent;
   int          lost_found;
   int          lost_injected;
+  int          skipped;
+  int          faults_sent;
 
   // Completed sends, taken by the scoreboard
   be_departure_t sent[$];
+
+  // Recent good headers, pin cycle and credit count, for the credit baseline
+  // that the element takes after a best-effort reset
+  window_t     credit_log[$];
 
   function new(int port_index, int cell_beats, int port_count, int frame_slots);
     super.new(port_index, cell_beats);
@@ -69,6 +85,7 @@ class eo_be_line_card extends eo_line_card;
     grants.delete();
     free_slot.delete();
     sent.delete();
+    credit_log.delete();
     next_tag       = 1;
     egress_cells     = 0;
     credits_reported = 0;
@@ -76,9 +93,15 @@ class eo_be_line_card extends eo_line_card;
     tx_error_armed = 0;
     overrun        = '{first: -1, last: -1};
     rebaseline_until = -1;
+    credit_holds.delete();
+    skip           = '{first: -1, last: -1};
+    skip_left      = 0;
+    faults.delete();
     cells_sent     = 0;
     lost_found     = 0;
     lost_injected  = 0;
+    skipped        = 0;
+    faults_sent    = 0;
   endfunction
 
   // ==========================================================================
@@ -154,9 +177,36 @@ class eo_be_line_card extends eo_line_card;
                                      port, output_port, slot_index));
     end else if (grants.exists(slot_index)) begin
       eo_log::error(cycle, $sformatf("input %0d: second grant for slot %0d", port, slot_index));
+    end else if (skip_left > 0 && cycle >= skip.first) begin
+      // The slot goes out idle and the cell is requested again
+      skip_left--;
+      skipped++;
+      requested[output_port]++;
     end else begin
       grants[slot_index] = output_port;
     end
+  endfunction
+
+  function void hold_credits(int first);
+    credit_holds.push_back('{first: first, last: -1});
+  endfunction
+
+  function void release_credits(int last);
+    foreach (credit_holds[h]) begin
+      if (credit_holds[h].last < 0) begin
+        credit_holds[h].last = last;
+        return;
+      end
+    end
+  endfunction
+
+  function void arm_skip(window_t window);
+    skip      = window;
+    skip_left = window.last;
+  endfunction
+
+  function void add_fault(be_fault_t fault);
+    faults.push_back(fault);
   endfunction
 
   function void refresh(int cycle, int output_port, int count);
@@ -258,9 +308,35 @@ class eo_be_line_card extends eo_line_card;
     fields.count   = report_count(output_port, cycle);
     fields.credit  = egress_cells % COUNT_MODULUS;
     fields.lead    = 0;
+    if (!current.bad_crc && faults.size() > 0 && faults[0].cycle <= cycle) begin
+      be_fault_t fault;
+      fault = faults.pop_front();
+      faults_sent++;
+      if (fault.kind == FAULT_KIND_BACK || fault.kind == FAULT_KIND_BOTH) begin
+        fields.count = (fields.count + COUNT_MODULUS - FAULT_STEP) % COUNT_MODULUS;
+      end
+      if (fault.kind == FAULT_KIND_LEAD) begin
+        fields.count = (grants_seen[output_port] + FAULT_LEAD) % COUNT_MODULUS;
+      end
+      if (fault.kind == FAULT_KIND_CREDIT || fault.kind == FAULT_KIND_BOTH) begin
+        fields.credit = (egress_cells + COUNT_MODULUS - FAULT_STEP) % COUNT_MODULUS;
+      end
+    end
+    // Credits are held back from just before a best-effort reset until it has
+    // taken effect, so the first count after it covers every cell sent before
+    foreach (credit_holds[h]) begin
+      if (cycle >= credit_holds[h].first &&
+          (credit_holds[h].last < 0 || cycle <= credit_holds[h].last)) begin
+        fields.flags[1] = 0;
+      end
+    end
     current.header = pack_header(fields);
     if (current.bad_crc) current.header[15:0] = ~current.header[15:0];
-    else credits_reported = egress_cells;
+    else if (fields.flags[1]) begin
+      if (fields.credit == egress_cells % COUNT_MODULUS) credits_reported = egress_cells;
+      credit_log.push_back('{first: cycle, last: int'(fields.credit)});
+      if (credit_log.size() > CREDIT_LOG_DEPTH) void'(credit_log.pop_front());
+    end
   endfunction
 
   // ==========================================================================
