@@ -247,9 +247,9 @@ $(CI_STEPS:%=$(BUILD)/ci/%.status): $(BUILD)/ci/%.status:
 	@mkdir -p $(@D)
 	+@$(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; echo $$? > $@
 
-# Make starts jobs in the order of this list, so the cases of over 300,000
-# cycles and the mutants caught by them come first
-CI_LONG_CASES := engine_busy_rules engine_switch engine_full_port be_long_queue
+# Make starts jobs in the order of this list, so the longest cases and the
+# mutants caught by them come first
+CI_LONG_CASES := be_credit_outage be_long_queue engine_busy_rules
 
 CI_LONG := $(filter $(CI_LONG_CASES:%=build/results/full/%.log),$(TB_LOGS)) \
            $(foreach row,$(shell awk -F'\t' '/^M[0-9]/ { print $$1 "=" $$8 }' $(MUTANT_TABLE)), \

@@ -203,8 +203,10 @@ finding or a limit of the verification.
 - The per-input counter RAMs of the credit scheduler (1,024 bits each) and
   the 32 column banks of the engine's pair RAM (32 x 30 bits each) are below
   the RAM wrapper's macro threshold and map to flops.
-- UNUSED_GRANT and REQUEST_ERROR are compared with the testbench's own event
-  counts only while best effort is off, where they must stay zero. Counter
+- The specification does not give the cycle in which UNUSED_GRANT and
+  REQUEST_ERROR count an event, so the testbench checks a read that falls
+  near an event against a range rather than one value (18 of 64 reads in
+  `be_port_reset`, where two grants cannot be seen at the pins). Counter
   wrap is not reached in any case.
 - Gate-level simulation covers the proof-size netlist only. It is
   zero-delay, the bound checkers are not part of it, and the Verilator build
@@ -230,8 +232,4 @@ finding or a limit of the verification.
   (M30, a reset value of the grant port field, and M33, the residual that a
   DEMAND write leaves in the pair RAM). Neither value can reach a pin, but
   neither is proved equivalent.
-- The three top-level cases that run the schedule engine wait for the
-  testbench's 300,000-cycle engine limit before they arm the switch, although
-  the engine finishes in about 31,000 cycles, so each takes several minutes
-  of the `make ci` time.
 
