@@ -54,3 +54,4 @@ rtl/eo_decomposition_checker.sv
 rtl/eo_csr_checker.sv
 rtl/eo_credit_scheduler_checker.sv
 rtl/eo_credit_grant_checker.sv
+rtl/eo_sched_ring_checker.sv

@@ -209,6 +209,71 @@ module eo_credit_formal #(
       .credit_init      (credit_init_q)
   );
 
+  // ==========================================================================
+  // Ring write contract
+  // ==========================================================================
+  // The ring proof takes every write in cycle 5 of slot t - G - 2 for entry
+  // t, carrying the grants that the strobe sends for slot t six cycles later.
+
+  localparam logic [CYCLE_W-1:0] WRITE_CYCLE = CYCLE_W'(5);
+  localparam int WRITE_AHEAD = 2;
+
+  logic                         ring_write;
+  logic [RING_W-1:0]            ring_write_index;
+  logic [PORTS-1:0]             ring_write_grant;
+  logic [PORTS-1:0][PORT_W-1:0] ring_write_select;
+  logic [POSITION_W-1:0]        write_position;
+
+  assign ring_write        = u_scheduler.u_ring.write;
+  assign ring_write_index  = u_scheduler.u_ring.write_index;
+  assign ring_write_grant  = u_scheduler.u_ring.write_grant;
+  assign ring_write_select = u_scheduler.u_ring.write_select;
+  assign write_position    = position_q + POSITION_W'(grant_lead) + POSITION_W'(WRITE_AHEAD);
+
+  logic                         written_q;
+  logic [PORTS-1:0]             written_grant_q;
+  logic [PORTS-1:0][PORT_W-1:0] written_select_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q <= 1'b0;
+    end else if (ring_write) begin
+      written_q        <= 1'b1;
+      written_grant_q  <= ring_write_grant;
+      written_select_q <= ring_write_select;
+    end else if (grants.strobe) begin
+      written_q <= 1'b0;
+    end
+  end
+
+  logic [PORTS-1:0] sent_output;
+  logic             sent_match;
+
+  always_comb begin
+    sent_output = '0;
+    sent_match  = 1'b1;
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      if (grants.grant[input_port]) begin
+        sent_output = sent_output | (PORTS'(1) << grants.port[input_port]);
+        if ((PORT_W + 1)'(grants.port[input_port]) >= (PORT_W + 1)'(PORTS) ||
+            written_select_q[grants.port[input_port]] != PORT_W'(input_port)) begin
+          sent_match = 1'b0;
+        end
+      end
+    end
+    if (sent_output != written_grant_q) sent_match = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ring_write) begin
+      a_write_cycle : assert (cycle_q == WRITE_CYCLE);
+      a_write_index : assert (ring_write_index == write_position[RING_W-1:0]);
+    end
+    if (rst_n && grants.strobe) begin
+      a_write_sent : assert (written_q && sent_match);
+    end
+  end
+
 endmodule
 
 `endif

@@ -348,6 +348,10 @@ module eo_switch_formal #(
         end
       end
 
+      // Ring entry t read in cycle T + 34 only, as the ring proof assumes
+      assert (ring.read == (timer.cycle == TAKE_CYCLE));
+      if (ring.read) assert (ring.index == row_position[RING_W-1:0]);
+
       // The watched cell appears on no other output and in no other slot
       if (out_valid && timer.cycle == '0 && out_header.cell_type != CELL_IDLE &&
           out_header.tag == watch_tag) begin
