@@ -11,7 +11,7 @@ ring
 grants: mode bmc
 counts: mode bmc
 ring: mode prove
-ring: depth 24
+ring: depth 16
 grants: depth 29
 grants: timeout 1800
 counts: depth 40

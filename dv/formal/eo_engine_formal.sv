@@ -8,7 +8,8 @@ module eo_engine_formal #(
     parameter int PORTS   = 4,
     parameter int SLOTS   = 16,
     parameter int CONTROL = 8,
-    parameter int SOURCE  = 0
+    parameter int SOURCE  = 0,
+    parameter int RUNS    = 1
 ) (
     input logic clk,
 
@@ -17,7 +18,11 @@ module eo_engine_formal #(
 
     // Demand or table choice, held constant
     input logic [PORTS*PORTS-1:0][eo_pkg::DEMAND_W-1:0] free_demand,
-    input logic [                                  2:0] choice
+    input logic [                                  2:0] choice,
+
+    // Demand of the second run, held constant
+    input logic [PORTS*PORTS-1:0][eo_pkg::DEMAND_W-1:0] second_demand,
+    input logic [                                  2:0] second_choice
 );
   import eo_pkg::*;
 
@@ -30,7 +35,8 @@ module eo_engine_formal #(
   // ==========================================================================
   // Reset and design
   // ==========================================================================
-  // Reset is held in the first cycle only, and one run follows it.
+  // Reset is held in the first cycle only, and one run follows it, or two
+  // with RUNS = 2.
 
   logic rst_n = 1'b0;
 
@@ -81,82 +87,119 @@ module eo_engine_formal #(
         10'd0, 10'd14, 10'd0, 10'd0,  10'd0, 10'd0, 10'd0, 10'd3}
   };
 
-  logic [ENTRIES-1:0][DEMAND_W-1:0] demand;
-  logic [ENTRIES-1:0][DEMAND_W-1:0] past_demand;
+  logic [ENTRIES-1:0][DEMAND_W-1:0] first_matrix;
+  logic [ENTRIES-1:0][DEMAND_W-1:0] second_matrix;
+  logic [ENTRIES-1:0][DEMAND_W-1:0] past_first;
+  logic [ENTRIES-1:0][DEMAND_W-1:0] past_second;
   logic [          2:0]             past_choice;
+  logic [          2:0]             past_second_choice;
 
   always_ff @(posedge clk) begin
-    past_demand <= free_demand;
-    past_choice <= choice;
+    past_first         <= free_demand;
+    past_second        <= second_demand;
+    past_choice        <= choice;
+    past_second_choice <= second_choice;
   end
 
   always_comb begin
-    if (rst_n) assume (free_demand == past_demand && choice == past_choice);
-  end
-
-  if (SOURCE == SOURCE_TABLE) begin : g_table
-    if (PORTS != 4) $error("eo_engine_formal: the demand table is for four ports");
-    always_comb begin
-      demand = '0;
-      for (int entry = 0; entry < TABLE_SIZE; entry++) begin
-        if (choice == 3'(entry)) demand = TABLE[entry];
-      end
-      assume (choice < 3'(TABLE_SIZE));
+    if (rst_n) begin
+      assume (free_demand == past_first && choice == past_choice);
+      assume (second_demand == past_second && second_choice == past_second_choice);
     end
-  end else begin : g_free
-    assign demand = free_demand;
   end
 
-  always_comb begin
+  function automatic matrix_t table_matrix(logic [2:0] index);
+    table_matrix = '0;
+    for (int entry = 0; entry < TABLE_SIZE; entry++) begin
+      if (index == 3'(entry)) table_matrix = TABLE[entry];
+    end
+  endfunction
+
+  function automatic logic line_over(logic [ENTRIES-1:0][DEMAND_W-1:0] matrix);
     logic [PORTS-1:0][SUM_W-1:0] row_sum;
     logic [PORTS-1:0][SUM_W-1:0] column_sum;
-    logic                        over;
 
     row_sum    = '0;
     column_sum = '0;
+    line_over  = 1'b0;
     for (int row = 0; row < PORTS; row++) begin
       for (int column = 0; column < PORTS; column++) begin
-        row_sum[row]       = row_sum[row] + SUM_W'(demand[row*PORTS+column]);
-        column_sum[column] = column_sum[column] + SUM_W'(demand[row*PORTS+column]);
+        row_sum[row]       = row_sum[row] + SUM_W'(matrix[row*PORTS+column]);
+        column_sum[column] = column_sum[column] + SUM_W'(matrix[row*PORTS+column]);
       end
     end
-    over = 1'b0;
     for (int line = 0; line < PORTS; line++) begin
-      if (row_sum[line] > SUM_W'(CAPACITY) || column_sum[line] > SUM_W'(CAPACITY)) over = 1'b1;
+      if (row_sum[line] > SUM_W'(CAPACITY) || column_sum[line] > SUM_W'(CAPACITY)) begin
+        line_over = 1'b1;
+      end
     end
-    if (SOURCE == SOURCE_WITHIN) assume (!over);
-    if (SOURCE == SOURCE_OVER) assume (over);
+  endfunction
+
+  if (SOURCE == SOURCE_TABLE) begin : g_table
+    if (PORTS != 4) $error("eo_engine_formal: the demand table is for four ports");
+
+    always_comb begin
+      first_matrix  = table_matrix(choice);
+      second_matrix = table_matrix(second_choice);
+      assume (choice < 3'(TABLE_SIZE));
+      assume (second_choice < 3'(TABLE_SIZE));
+    end
+  end else begin : g_free
+    assign first_matrix  = free_demand;
+    assign second_matrix = second_demand;
+  end
+
+  always_comb begin
+    if (SOURCE == SOURCE_WITHIN) assume (!line_over(first_matrix));
+    if (SOURCE == SOURCE_OVER) assume (line_over(first_matrix));
+    if (RUNS > 1 && SOURCE == SOURCE_WITHIN) assume (!line_over(second_matrix));
+    if (RUNS > 1 && SOURCE == SOURCE_OVER) assume (line_over(second_matrix));
   end
 
   // ==========================================================================
   // Host sequence
   // ==========================================================================
   // Every entry is written in index order, back to back, and then START is
-  // pulsed. ABORT is free once the run has started.
+  // pulsed. ABORT is free once the run has started. With RUNS = 2 the whole
+  // sequence is repeated with the second demand once BUSY has fallen.
 
-  logic [ENTRY_W-1:0] entry_q;
-  logic               started_q;
-  logic [  ROW_W-1:0] entry_row;
-  logic [  ROW_W-1:0] entry_column;
+  logic [ENTRY_W-1:0]                     entry_q;
+  logic                                   started_q;
+  logic                                   busy_seen_q;
+  logic                                   second_q;
+  logic [  ROW_W-1:0]                     entry_row;
+  logic [  ROW_W-1:0]                     entry_column;
+  logic [ENTRIES-1:0][DEMAND_W-1:0]       demand;
+  logic                                   first_over;
 
   assign entry_row    = entry_q[2*ROW_W-1:ROW_W];
   assign entry_column = entry_q[ROW_W-1:0];
+  assign demand       = second_q ? second_matrix : first_matrix;
+  assign first_over   = RUNS > 1 && !second_q && started_q && busy_seen_q && !host.busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      entry_q   <= '0;
-      started_q <= 1'b0;
+      entry_q     <= '0;
+      started_q   <= 1'b0;
+      busy_seen_q <= 1'b0;
+      second_q    <= 1'b0;
+    end else if (first_over) begin
+      entry_q     <= '0;
+      started_q   <= 1'b0;
+      busy_seen_q <= 1'b0;
+      second_q    <= 1'b1;
     end else begin
       if (host.req && host.ack) entry_q <= entry_q + 1'b1;
       if (host.start) started_q <= 1'b1;
+      if (started_q && host.busy) busy_seen_q <= 1'b1;
     end
   end
 
-  assign host.req          = rst_n && entry_q < ENTRY_W'(ENTRIES);
+  assign host.req          = rst_n && !first_over && entry_q < ENTRY_W'(ENTRIES);
   assign host.write        = 1'b1;
   assign host.index        = {PORT_W'(entry_row), PORT_W'(entry_column)};
   assign host.write_demand = demand[entry_q[2*ROW_W-1:0]];
-  assign host.start        = rst_n && entry_q == ENTRY_W'(ENTRIES) && !started_q;
+  assign host.start        = rst_n && !first_over && entry_q == ENTRY_W'(ENTRIES) && !started_q;
   assign host.abort        = started_q && abort_request;
 
   // ==========================================================================

@@ -86,6 +86,7 @@ module eo_ring_formal #(
   eo_ring_if #(.PORTS(PORTS)) ring ();
 
   logic ring_empty;
+  logic read_hit;
 
   assign ring.read   = rst_n && cycle_q == READ_CYCLE;
   assign ring.index  = read_slot[RING_W-1:0];
@@ -101,7 +102,8 @@ module eo_ring_formal #(
       .write_grant (write_grant),
       .write_select(write_select),
       .ring        (ring),
-      .empty       (ring_empty)
+      .empty       (ring_empty),
+      .read_hit    (read_hit)
   );
 
   // ==========================================================================
@@ -167,7 +169,7 @@ module eo_ring_formal #(
   logic read_match;
 
   always_comb begin
-    read_match = ring.grant_valid == expected_valid_q;
+    read_match = ring.grant_valid == expected_valid_q && read_hit == (expected_valid_q != '0);
     for (int port = 0; port < PORTS; port++) begin
       if (expected_valid_q[port] && ring.grant_select[port] != expected_select_q[port]) begin
         read_match = 1'b0;

@@ -4,45 +4,58 @@
 
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(BUILD)/formal
-FORMAL_PROOFS := engine:table engine:small credit:grants credit:counts receive:payload \
-                 receive:cells switch engine:over calendar
-FORMAL_JOBS   ?= 3
+FORMAL_JOBS   ?= 2
+
+# Proofs in make ci, longest first, and proofs that take too long for it
+FORMAL_PROOFS      := credit:counts receive:payload credit:ring receive:cells engine:over \
+                      switch ring calendar
+FORMAL_LONG_PROOFS := engine:table engine:small_second credit:grants engine:small \
+                      engine:over_second
 
 EQUIV_SCRIPT  := $(FORMAL_DIR)/eo_mutant_equiv.py
 EQUIV_MUTANTS := M03 M04 M08 M11 M17
 
-.PHONY: formal mutant-equiv
+.PHONY: formal formal-long mutant-equiv
 
 # ============================================================================
 # Proof runs
 # ============================================================================
 # Every proof runs in the background in its own folder, at most FORMAL_JOBS
-# at once, longest first. A proof that fails, errors or ends undecided
+# at once, in list order. A proof that fails, errors or ends undecided
 # returns non-zero, and then the target fails.
 
-formal:
+define formal_run
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; names=""; \
-	for proof in $(FORMAL_PROOFS); do \
+	for proof in $(1); do \
 	    file=$${proof%%:*}; task=$${proof#*:}; \
 	    [ "$$task" = "$$proof" ] && task=""; \
 	    name=$$file$${task:+_$$task}; \
 	    names="$$names $$name"; \
 	    rm -f $(FORMAL_BUILD)/$$name.rc; \
 	    while [ $$(jobs -rp | wc -l) -ge $(FORMAL_JOBS) ]; do sleep 1; done; \
-	    ( TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$$name $(FORMAL_DIR)/$$file.sby $$task \
+	    ( start=$$(date +%s); \
+	      TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$$name $(FORMAL_DIR)/$$file.sby $$task \
 	          > $(FORMAL_BUILD)/$$name.log 2>&1; \
-	      echo $$? > $(FORMAL_BUILD)/$$name.rc ) & \
+	      echo $$? > $(FORMAL_BUILD)/$$name.rc; \
+	      echo $$(( $$(date +%s) - start )) > $(FORMAL_BUILD)/$$name.time ) & \
 	done; \
 	wait; \
 	for name in $$names; do \
 	    if [ "$$(cat $(FORMAL_BUILD)/$$name.rc 2> /dev/null)" = 0 ]; then \
-	        echo "formal $$name: PASS"; \
+	        echo "formal $$name: PASS ($$(cat $(FORMAL_BUILD)/$$name.time) s)"; \
 	    else \
 	        echo "formal $$name: FAIL (see $(FORMAL_BUILD)/$$name.log)"; status=1; \
 	    fi; \
 	done; \
 	exit $$status
+endef
+
+formal:
+	$(call formal_run,$(FORMAL_PROOFS))
+
+formal-long:
+	$(call formal_run,$(FORMAL_LONG_PROOFS))
 
 # ============================================================================
 # Mutant equivalence
