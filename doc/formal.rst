@@ -18,7 +18,10 @@ Euphonia-OTN Interface Specification, section 1.1:
   section 5,
 * the credit scheduler grants only free pairs whose output holds credit, at
   most one grant per input and per output in a slot, and no pool exceeds its
-  CREDIT_INIT.
+  CREDIT_INIT,
+* every grant is written to the grant ring for the slot it was made for and
+  read back by the crossbar exactly once, in cycle T + 34 of that slot, and no
+  ring entry ever holds two slots.
 
 The same flow shows that five mutants that no test kills cannot be seen at
 the pins (section 8).
@@ -41,12 +44,15 @@ Checker                             Bound to                Simulations
 ``rtl/eo_top_checker.sv``           ``eo_top``              Top-level cases
 ``rtl/eo_decomposition_checker.sv`` ``eo_schedule_unit``    Engine and top-level cases
 ``rtl/eo_credit_grant_checker.sv``  ``eo_credit_scheduler`` Top-level cases
+``rtl/eo_sched_ring_checker.sv``    ``eo_sched_ring``       Credit scheduler testbench
+                                                            and top-level cases
 =================================== ======================= ===========================
 
-The schedule unit and credit scheduler checkers observe only the units'
-interfaces (``eo_engine_host_if``, ``eo_perm_if``, ``eo_cal_write_if`` and
-the scheduler's ports), so they apply unchanged to a new implementation
-behind those interfaces. The proofs read these checkers with the
+The schedule unit, credit scheduler and ring checkers observe only the
+units' interfaces (``eo_engine_host_if``, ``eo_perm_if``,
+``eo_cal_write_if``, ``eo_ring_if`` and the ports of the scheduler and the
+ring), so they apply unchanged to a new implementation behind those
+interfaces. The proofs read these checkers with the
 ``SYNTHESIS`` macro undefined, so that their ``bind`` statements take
 effect.
 
@@ -74,17 +80,33 @@ credit         eo_credit_scheduler             Enables, BE_RESET, GRANT_LEAD
                                                (held), CREDIT_INIT writes,
                                                headers, calendar rows,
                                                refunds
+ring           eo_sched_ring                   Ring writes (presence, grants,
+                                               selects), GRANT_LEAD, watched
+                                               entry
 ============== =============================== ===============================
 
 The engine proof writes every DEMAND entry in index order through the demand
-window and then pulses START, so one run follows reset. The credit proof
-drives the frame timer, the calendar row of slot t in cycle 6 of slot
+window and then pulses START, so one run follows reset. The second-run tasks
+repeat that sequence with a second demand once BUSY has fallen. The credit
+proof drives the frame timer, the calendar row of slot t in cycle 6 of slot
 t - G - 3 and the ring read of entry t in cycle 2 of slot t + 4 itself.
+
+The grant ring sits between the credit and switch proofs, and its property
+is proved in three parts that meet at the ring ports. The credit ring task
+shows that the scheduler writes entry t mod 64 only in cycle 5 of slot
+t - G - 2, with the grants that the strobe sends for slot t six cycles later.
+The switch proof shows that the crossbar reads entry t mod 64 only in cycle
+T + 34 of slot t, and the calendar proof shows that its row arrives then.
+The ring proof takes both as assumptions and shows that every read returns
+exactly the grants written for its own slot.
 
 The receive bank is one receive port per fabric port with nothing shared, so
 one port stands for all of them. The receive and switch proofs meet at the
 cell interface in cycle T + 41, and the switch and calendar proofs meet at the
 calendar row in cycle T + 34.
+
+The ring proof watches one entry, chosen by a free value held for the whole
+run. The proof holds for every entry because the choice is free.
 
 Wide data is abstracted by watching one cell. A free input, output, slot and
 data bit, held constant for the whole run, pick the cell, and the proof
@@ -130,11 +152,15 @@ Engine:
   or one of six fixed matrices (table),
 * the shadow accepts a write in every cycle of a slot except cycles 0 and 4,
   where it may refuse one,
-* ABORT is free after START.
+* ABORT is free after START,
+* in the second-run tasks, the second demand is of the same kind as the
+  first, is written once BUSY has fallen after the first START, and is
+  followed by a second START.
 
 Credit:
 
 * GRANT_LEAD is constant in 2 to 57,
+* CREDIT_INIT values are at most 32,767,
 * a CREDIT_INIT write pulse comes only when BE_ENABLE has been clear in that
   cycle and the two before and RING_EMPTY was set in the cycle before, one
   port at a time and never with a BE_RESET,
@@ -146,6 +172,14 @@ Credit:
 * control rows reserve nothing,
 * in task counts only, request counts, credit counts and CREDIT_INIT values
   are below 8.
+
+Ring:
+
+* a write comes only in cycle 5 of a slot p and goes to entry
+  (p + G + 2) mod 64, with G from 2 to 57,
+* G changes only while the watched entry holds no grant (the register block
+  refuses GRANT_LEAD while any entry holds one),
+* the crossbar reads entry (p - 4) mod 64 in cycle 2 of every slot p.
 
 The header CRC check of the receive port (``header_good``) is replaced by an
 oracle that is true on exactly the header beats of the line card. SAT solvers
@@ -179,7 +213,9 @@ switch    Each output sends beats only in the first BEATS cycles of a slot,
           cell of the reserved input, or the present best-effort cell of the
           granted input, with its type, tag and data, in cycles T + 48 to
           T + 48 + BEATS - 1. Otherwise the output sends an idle cell. The
-          watched cell is sent on no other output and in no other slot.
+          watched cell is sent on no other output and in no other slot. The
+          crossbar reads the grant ring in cycle T + 34 only, at entry t mod
+          64.
 receive   Beat 0 of every cell reaches the crossbar in cycle T + 41. The
           watched slot's cell is present exactly when the first copy of it
           came in SYNC, of a stored type and inside the receive window, and
@@ -209,12 +245,24 @@ credit    A grant sent to input i for output j in slot t needs i and j free
           output j never exceed the value it was set to. CREDIT_POOL never
           exceeds CREDIT_INIT except within 16 cycles of a CREDIT_INIT
           write. The ring entry the crossbar reads for slot t holds exactly
-          the grants sent for slot t.
+          the grants sent for slot t. The scheduler writes the ring only in
+          cycle 5 of slot t - G - 2, at entry t mod 64, with one grant for
+          every grant that the strobe sends for slot t and no other (task
+          ring, with only these write assertions).
+ring      A write with any grant never lands on an entry that holds an unread
+          grant. The read of an entry returns exactly the grants last written
+          to it since its previous read, and nothing when there were none,
+          with ``read_hit`` set exactly when it returns a grant. Those grants
+          were written for the slot of the read.
 ========= ===================================================================
 
 The calendar proof also carries helper invariants over the bank RAMs, the
 register access state and the swap flag of ``eo_calendar_store``, which tie
-the reference images to the RAM contents so that k-induction closes.
+the reference images to the RAM contents so that k-induction closes. The
+ring proof carries three such invariants. The watched entry holds a grant
+only for a slot between the oldest slot not yet read and the newest slot
+written, its occupancy bit and RAM word agree with the model, and the entry
+on its way back from a read agrees with the model of that read.
 
 5 Engines and Depth
 ===================
@@ -236,8 +284,16 @@ engine table   abc bmc3         290     Whole first run after reset, see
 engine small   abc bmc3         252     Whole first run after reset at two
                                         ports, see below
 engine over    abc bmc3         80      Whole demand error run
+engine small   abc bmc3         510     Two whole runs at two ports, the
+second                                  second started after the first ends
+engine over    abc bmc3         160     Two whole demand error runs
+second
 credit grants  abc bmc3         29      Bounded, see below
 credit counts  abc bmc3         40      Bounded, see below
+credit ring    smtbmc yices     16      k-induction, unbounded. The slot
+                                        pipeline from the row to the strobe
+                                        is 13 cycles
+ring           smtbmc yices     3       k-induction, unbounded
 ============== ================ ======= ========================================
 
 The engine proofs are bounded, but each covers one whole run. The checker
@@ -272,9 +328,20 @@ whole run and the cycle in which its end is reported. At four ports that
 depth would be 1,146, which bmc3 does not reach, so the table task asserts
 that every table run ends within 250 cycles of START. This is inside B1, and
 a depth of 290 then holds the whole run. The demand error task asserts that
-the engine stops within the two passes over the demand (40 cycles). Beyond
-these depths the first run is over, and the proofs say nothing about a
-second run or a START after an abort. The checker now holds B over every
+the engine stops within the two passes over the demand (40 cycles).
+
+The second-run tasks start a second run as soon as BUSY has fallen after the
+first, whether the first ended with DONE, DEMAND_ERROR or an ABORT. The
+second demand is written in the same 2 N^2 cycles, so the depth is twice that
+of the single run plus the cycles between the runs. At two ports it is
+2 x 252 + 6 = 510. For demand errors each run takes at most
+2 N^2 + 1 + 40 = 73 cycles from the first write, and a depth of 160 holds
+both runs with the cycles between them.
+A copy of the over task with an assertion that no second START happens
+failed at step 69, so the second run is reached. The table task has no
+second run, because two table runs need a depth of about 580, which bmc3
+does not reach at four ports. A second free run at four ports is not
+covered. The checker now holds B over every
 cycle of the run, which the B1 result implies, and the small and demand
 error tasks were run again with it at the same depths.
 
@@ -290,8 +357,8 @@ keeps the demand free. The checker keeps only properties that hold for any
 choice of weights (a weight at most D' of every pair, not equal to the least
 D'), so a new decomposition changes B and the step costs, not the checker.
 
-The credit proofs take the first row in cycle 7 and see its grants 13
-cycles later, in cycle 20. The counts task, with request counts, credit
+The credit grants and counts tasks take the first row in cycle 7 and see
+its grants 13 cycles later, in cycle 20. The counts task, with request counts, credit
 counts and CREDIT_INIT below 8, runs to a depth of 40, which holds five rows
 and the grants of three slots (cycles 20, 28 and 36). With full 16-bit counts
 bmc3 slows sharply from step 19, where the first grants are decided, so the
@@ -300,7 +367,15 @@ two slots (cycles 20 and 28), and it reaches every assertion but the ring
 entry. The full-count proof to depth 40 is undecided (section 6), so the
 third grant slot is proved with narrow counts only. The crossbar reads a
 ring entry G + 7 slots after its row, at least 72 cycles, so the ring-entry
-assertion is reached by neither task and is checked in simulation only.
+assertion of the grant checker is reached by neither task. That property is
+proved instead by the credit ring task, the switch proof and the ring proof
+together (section 2).
+
+The credit ring task keeps only the write assertions of the wrapper, and
+removes the grant checker's assertions with ``chformal``. Every register that
+they depend on is refilled by the slot pipeline within 13 cycles, so
+k-induction closes without helper invariants. The ring proof needs the
+invariants of section 4, because an entry waits up to 63 slots for its read.
 
 The receive proof is bounded because the property is false without a bound
 (section 7). In 76 steps from reset the watched slot ranges from (65535, 12)
@@ -414,9 +489,15 @@ The proofs do not cover a reset during traffic, port reset and port disable,
 CRC errors, gaps inside a cell, the grant fields in transmit headers, the
 credit count, or the header CRC on transmit. These are covered by the
 simulation tests only. The credit proof does not check the request and grant
-counters, the grant-count refresh, RING_EMPTY or the alarms. It reaches
-three rows from reset with 16-bit counts and five with narrow counts. The
-engine proofs cover the first run after reset only.
+counters, the grant-count refresh, RING_EMPTY, the grants in flight kept for
+BE_RESET, or the alarms. Its grant and pool assertions reach three rows from
+reset with 16-bit counts and five with narrow counts, and only the ring
+write contract is unbounded. The bound on the grants in flight and the pool
+bound after a BE_RESET are asserted in ``rtl/eo_credit_scheduler_checker.sv``
+in simulation only. The ring proofs hold GRANT_LEAD constant in the credit
+part. The engine proofs cover the first run after reset and, at two ports
+and for demand errors, the second run. Runs after the second, and a second
+run at four ports with a demand within C, are not proved.
 
 8 Mutant Equivalence
 ====================

@@ -14,7 +14,7 @@ mode bmc
 table: depth 290
 small: depth 252
 over: depth 80
-small_second: depth 506
+small_second: depth 510
 over_second: depth 160
 
 [engines]

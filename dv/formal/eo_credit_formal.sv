@@ -86,9 +86,10 @@ module eo_credit_formal #(
   // Registers
   // ==========================================================================
   // GRANT_LEAD is held for the whole run. The register block takes a
-  // CREDIT_INIT write only with best effort disabled for three cycles and the
-  // ring empty in the cycle before, and a BE_ENABLE set never comes within
-  // two cycles after a CREDIT_INIT write, as APB access spacing gives.
+  // CREDIT_INIT write of at most CREDIT_INIT_MAX only with best effort
+  // disabled for three cycles and the ring empty in the cycle before, and a
+  // BE_ENABLE set never comes within two cycles after a CREDIT_INIT write, as
+  // APB access spacing gives.
 
   logic                          ring_empty;
   logic [PORTS-1:0][COUNT_W-1:0] credit_pool;
@@ -114,7 +115,7 @@ module eo_credit_formal #(
 
   always_comb begin
     assume (grant_lead >= LEAD_W'(GRANT_LEAD_MIN) && grant_lead <= LEAD_W'(GRANT_LEAD_MAX));
-    assume (17'(init_value) < 17'(COUNT_MAX));
+    assume (17'(init_value) < 17'(COUNT_MAX) && init_value <= COUNT_W'(CREDIT_INIT_MAX));
     if (rst_n) assume (grant_lead == past_lead);
     if (init_write != '0) begin
       assume (rst_n && !be_enable && past_enable == '0 && past_empty);
