@@ -32,11 +32,12 @@ proofs are therefore split at the unit interfaces, and every interface
 contract that one proof assumes is asserted by the proof on the other side.
 Each proof wraps the units in a formal-only module under ``FORMAL`` in
 ``dv/formal``. The assertions are immediate, because Yosys takes no sequence
-operators. They sit in the wrapper for the calendar, switch and receive
-proofs, and under ``FORMAL`` in the bound checker for the engine and credit
-proofs. The same properties are written as concurrent SVA in bound checkers
-that run in every Verilator simulation that contains the unit, as listed in
-the following table.
+operators. They sit in the wrapper for the calendar, switch, receive and
+ring proofs, and under ``FORMAL`` in the bound checker for the engine and
+credit proofs. The ring proof states the checks of
+``rtl/eo_sched_ring_checker.sv`` for its watched entry. The same properties
+are written as concurrent SVA in bound checkers that run in every Verilator
+simulation that contains the unit, as listed in the following table.
 
 =================================== ======================= ===========================
 Checker                             Bound to                Simulations
@@ -46,6 +47,7 @@ Checker                             Bound to                Simulations
 ``rtl/eo_credit_grant_checker.sv``  ``eo_credit_scheduler`` Top-level cases
 ``rtl/eo_sched_ring_checker.sv``    ``eo_sched_ring``       Credit scheduler testbench
                                                             and top-level cases
+``rtl/eo_ring_write_checker.sv``    ``eo_credit_scheduler`` Top-level cases
 =================================== ======================= ===========================
 
 The schedule unit, credit scheduler and ring checkers observe only the
@@ -245,10 +247,11 @@ credit    A grant sent to input i for output j in slot t needs i and j free
           output j never exceed the value it was set to. CREDIT_POOL never
           exceeds CREDIT_INIT except within 16 cycles of a CREDIT_INIT
           write. The ring entry the crossbar reads for slot t holds exactly
-          the grants sent for slot t. The scheduler writes the ring only in
-          cycle 5 of slot t - G - 2, at entry t mod 64, with one grant for
-          every grant that the strobe sends for slot t and no other (task
-          ring, with only these write assertions).
+          the grants sent for slot t. Every ring write comes seven cycles
+          after a row, in cycle 5, at the ring index of that row, and every
+          strobe sends exactly the grants of the last ring write, each with
+          the input that the write selects (task ring, with only these two
+          assertions of ``rtl/eo_ring_write_checker.sv``).
 ring      A write with any grant never lands on an entry that holds an unread
           grant. The read of an entry returns exactly the grants last written
           to it since its previous read, and nothing when there were none,
@@ -284,7 +287,7 @@ engine table   abc bmc3         290     Whole first run after reset, see
 engine small   abc bmc3         252     Whole first run after reset at two
                                         ports, see below
 engine over    abc bmc3         80      Whole demand error run
-engine small   abc bmc3         510     Two whole runs at two ports, the
+engine small   abc bmc3         266     Two whole runs at two ports, the
 second                                  second started after the first ends
 engine over    abc bmc3         160     Two whole demand error runs
 second
@@ -332,11 +335,15 @@ the engine stops within the two passes over the demand (40 cycles).
 
 The second-run tasks start a second run as soon as BUSY has fallen after the
 first, whether the first ended with DONE, DEMAND_ERROR or an ABORT. The
-second demand is written in the same 2 N^2 cycles, so the depth is twice that
-of the single run plus the cycles between the runs. At two ports it is
-2 x 252 + 6 = 510. For demand errors each run takes at most
-2 N^2 + 1 + 40 = 73 cycles from the first write, and a depth of 160 holds
-both runs with the cycles between them.
+second demand is written in the same 2 N^2 cycles. Two runs of B1 + C cycles
+at two ports need a depth of about 510, which bmc3 did not approach in ten
+minutes (step 55). The two-port task therefore asserts that every run ends
+within 120 cycles of START (``RUN_LIMIT``), as the table task does with 250.
+A run then ends by cycle 2 N^2 + 123, the second START comes 2 N^2 + 1
+cycles after BUSY falls, and a depth of 266 holds both runs and the report
+of the second. For demand errors each run takes at most 2 N^2 + 1 + 40 = 73
+cycles from its first write, and a depth of 160 holds both runs with the
+cycles between them.
 A copy of the over task with an assertion that no second START happens
 failed at step 69, so the second run is reached. The table task has no
 second run, because two table runs need a depth of about 580, which bmc3
@@ -371,8 +378,8 @@ assertion of the grant checker is reached by neither task. That property is
 proved instead by the credit ring task, the switch proof and the ring proof
 together (section 2).
 
-The credit ring task keeps only the write assertions of the wrapper, and
-removes the grant checker's assertions with ``chformal``. Every register that
+The credit ring task keeps only the assertions of the ring write checker,
+and removes the grant checker's assertions with ``chformal``. Every register that
 they depend on is refilled by the slot pipeline within 13 cycles, so
 k-induction closes without helper invariants. The ring proof needs the
 invariants of section 4, because an entry waits up to 63 slots for its read.

@@ -55,3 +55,4 @@ rtl/eo_csr_checker.sv
 rtl/eo_credit_scheduler_checker.sv
 rtl/eo_credit_grant_checker.sv
 rtl/eo_sched_ring_checker.sv
+rtl/eo_ring_write_checker.sv

@@ -9,7 +9,9 @@ module eo_engine_formal #(
     parameter int SLOTS   = 16,
     parameter int CONTROL = 8,
     parameter int SOURCE  = 0,
-    parameter int RUNS    = 1
+    parameter int RUNS    = 1,
+    // Cycles from START within which every run must end, 0 for no limit
+    parameter int RUN_LIMIT = 0
 ) (
     input logic clk,
 
@@ -226,7 +228,8 @@ module eo_engine_formal #(
   // ==========================================================================
   // A line above C stops the engine within the two passes over the demand.
   // Every table run ends well inside the cycle bound, so its end bounds the
-  // depth that holds the whole run.
+  // depth that holds the whole run. RUN_LIMIT does the same for the
+  // second-run tasks.
 
   localparam int PASS_CYCLES = 2 * ENTRIES + 8;
   localparam int TABLE_RUN_CYCLES = 250;
@@ -244,6 +247,9 @@ module eo_engine_formal #(
     end
     if (rst_n && SOURCE == SOURCE_TABLE) begin
       a_table_stops : assert (run_cycles_q <= 9'(TABLE_RUN_CYCLES));
+    end
+    if (rst_n && RUN_LIMIT > 0) begin
+      a_run_stops : assert (run_cycles_q <= 9'(RUN_LIMIT));
     end
   end
 

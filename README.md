@@ -84,7 +84,8 @@ reported without failing the run, and each of them is a known issue below.
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
 | `make mutant-equiv` | Equivalence proofs of the mutants that no test kills |
 | `make coverage` | Line, branch and cover point coverage of `rtl/` over the top-level cases and the unit testbenches, at least 90 % |
-| `make formal` | SymbiYosys proofs at proof size |
+| `make formal` | SymbiYosys proofs at proof size that finish in about ten minutes on two cores |
+| `make formal-long` | The longer proofs: engine table, small and second-run tasks, and credit grants (outside `make ci`) |
 | `make spacing` | Target 3 on the reference model with every miss listed (outside `make ci`) |
 | `make engine-spacing` | Target 3 on the RTL engine over 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports, outside `make ci`) |
@@ -180,17 +181,21 @@ finding or a limit of the verification.
 - UNUSED_GRANT and REQUEST_ERROR are compared with the testbench's own event
   counts only while best effort is off, where they must stay zero. Counter
   wrap is not reached in any case.
-- The schedule engine proofs are bounded to the first run after reset. At
-  four ports the demand comes from six fixed matrices, and a free demand is
-  proved at two ports only.
-- The credit scheduler proof with full 16-bit counts (`credit:grants`) is
-  bounded at depth 29, which holds three rows and the grants of two slots,
-  and is undecided to depth 40. `credit:counts` covers depth 40 with counts
-  and CREDIT_INIT below 8. Neither reaches the ring read, so the ring-entry
-  property is checked in simulation only.
+- The schedule engine proofs are bounded. They cover the first run after
+  reset, and a second run after the first ends only at two ports and for
+  demand errors (`make formal-long`). At four ports the demand comes from
+  six fixed matrices, and a free demand is proved at two ports only.
+- The credit scheduler grant and pool assertions with full 16-bit counts
+  (`credit:grants`) are bounded at depth 29, which holds three rows and the
+  grants of two slots, and are undecided to depth 40. `credit:counts` covers
+  depth 40 with counts and CREDIT_INIT below 8. The ring entry property is
+  proved unbounded by the ring write contract (`credit:ring`), the crossbar
+  read timing (`switch`) and the ring itself (`ring`), with GRANT_LEAD held
+  constant in the scheduler part. The grants in flight kept for BE_RESET and
+  RING_EMPTY are checked in simulation only.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
-  proved as one design, only its calendar, receive, switch, schedule unit
-  and credit scheduler parts.
+  proved as one design, only its calendar, receive, switch, schedule unit,
+  credit scheduler and grant ring parts.
 - Five mutants (M03, M04, M08, M11 and M17) are proved equivalent rather
   than killed, by a miter of two copies of the element (`make
   mutant-equiv`), because eqy proves partitions from free register values
