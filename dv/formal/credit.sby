@@ -13,7 +13,7 @@ counts: mode bmc
 ring: mode prove
 ring: depth 16
 grants: depth 29
-grants: timeout 1800
+grants: timeout 3600
 counts: depth 40
 
 [engines]

@@ -10,6 +10,8 @@ module eo_engine_formal #(
     parameter int CONTROL = 8,
     parameter int SOURCE  = 0,
     parameter int RUNS    = 1,
+    // The second run takes the first demand again
+    parameter bit REPEAT  = 1'b0,
     // Cycles from START within which every run must end, 0 for no limit
     parameter int RUN_LIMIT = 0
 ) (
@@ -148,7 +150,7 @@ module eo_engine_formal #(
     end
   end else begin : g_free
     assign first_matrix  = free_demand;
-    assign second_matrix = second_demand;
+    assign second_matrix = REPEAT ? free_demand : second_demand;
   end
 
   always_comb begin
