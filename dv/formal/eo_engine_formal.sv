@@ -10,8 +10,8 @@ module eo_engine_formal #(
     parameter int CONTROL = 8,
     parameter int SOURCE  = 0,
     parameter int RUNS    = 1,
-    // The second run takes the first demand again
-    parameter bit REPEAT  = 1'b0,
+    // The first run takes a two-port matrix below and is never aborted
+    parameter bit FIRST_TABLE = 1'b0,
     // Cycles from START within which every run must end, 0 for no limit
     parameter int RUN_LIMIT = 0
 ) (
@@ -91,6 +91,18 @@ module eo_engine_formal #(
         10'd0, 10'd14, 10'd0, 10'd0,  10'd0, 10'd0, 10'd0, 10'd3}
   };
 
+  // Two-port first demands: every line at C, both lines on one pair each,
+  // and a sparse demand. Entries are (1, 1), (1, 0), (0, 1) and (0, 0).
+  localparam int PAIR_TABLE_SIZE = 3;
+
+  typedef logic [3:0][DEMAND_W-1:0] pair_matrix_t;
+
+  localparam pair_matrix_t PAIR_TABLE[PAIR_TABLE_SIZE] = '{
+      '{10'd7, 10'd7, 10'd7, 10'd7},
+      '{10'd14, 10'd0, 10'd0, 10'd14},
+      '{10'd2, 10'd5, 10'd0, 10'd3}
+  };
+
   logic [ENTRIES-1:0][DEMAND_W-1:0] first_matrix;
   logic [ENTRIES-1:0][DEMAND_W-1:0] second_matrix;
   logic [ENTRIES-1:0][DEMAND_W-1:0] past_first;
@@ -148,9 +160,21 @@ module eo_engine_formal #(
       assume (choice < 3'(TABLE_SIZE));
       assume (second_choice < 3'(TABLE_SIZE));
     end
+  end else if (FIRST_TABLE) begin : g_pair_table
+    if (PORTS != 2) $error("eo_engine_formal: the first-run table is for two ports");
+
+    always_comb begin
+      first_matrix = '0;
+      for (int entry = 0; entry < PAIR_TABLE_SIZE; entry++) begin
+        if (choice == 3'(entry)) first_matrix = (ENTRIES * DEMAND_W)'(PAIR_TABLE[entry]);
+      end
+      assume (choice < 3'(PAIR_TABLE_SIZE));
+    end
+
+    assign second_matrix = second_demand;
   end else begin : g_free
     assign first_matrix  = free_demand;
-    assign second_matrix = REPEAT ? free_demand : second_demand;
+    assign second_matrix = second_demand;
   end
 
   always_comb begin
@@ -204,7 +228,7 @@ module eo_engine_formal #(
   assign host.index        = {PORT_W'(entry_row), PORT_W'(entry_column)};
   assign host.write_demand = demand[entry_q[2*ROW_W-1:0]];
   assign host.start        = rst_n && !first_over && entry_q == ENTRY_W'(ENTRIES) && !started_q;
-  assign host.abort        = started_q && abort_request;
+  assign host.abort        = started_q && abort_request && (!FIRST_TABLE || second_q);
 
   // ==========================================================================
   // Calendar

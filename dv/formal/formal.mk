@@ -10,7 +10,7 @@ FORMAL_JOBS   ?= 2
 FORMAL_PROOFS      := credit:counts receive:payload credit:ring receive:cells engine:over \
                       switch ring calendar
 FORMAL_LONG_PROOFS := engine:table engine:small_second credit:grants engine:small \
-                      engine:over_second
+                      engine:over_second engine:small_after
 
 EQUIV_SCRIPT  := $(FORMAL_DIR)/eo_mutant_equiv.py
 EQUIV_MUTANTS := M03 M04 M08 M11 M17
