@@ -157,7 +157,10 @@ Engine:
 * ABORT is free after START,
 * in the second-run tasks, the second demand is of the same kind as the
   first, is written once BUSY has fallen after the first START, and is
-  followed by a second START.
+  followed by a second START,
+* in task small_after, the first demand is one of three fixed two-port
+  matrices (every line at C, two pairs at C, a sparse one) and the first
+  run is not aborted.
 
 Credit:
 
@@ -289,6 +292,8 @@ engine small   abc bmc3         252     Whole first run after reset at two
 engine over    abc bmc3         80      Whole demand error run
 engine small   abc bmc3         266     Two whole runs at two ports, the
 second                                  second started after the first ends
+engine small   abc bmc3         266     Two whole runs at two ports, the
+after                                   first from three fixed demands
 engine over    abc bmc3         160     Two whole demand error runs
 second
 credit grants  abc bmc3         29      Bounded, see below
@@ -341,7 +346,11 @@ minutes (step 55). The two-port task therefore asserts that every run ends
 within 120 cycles of START (``RUN_LIMIT``), as the table task does with 250.
 A run then ends by cycle 2 N^2 + 123, the second START comes 2 N^2 + 1
 cycles after BUSY falls, and a depth of 266 holds both runs and the report
-of the second. For demand errors each run takes at most 2 N^2 + 1 + 40 = 73
+of the second. With both demands free (small_second) bmc3 slowed sharply
+from step 50 and reached step 57 in 20 minutes. Task small_after therefore
+fixes the first run to three demands without ABORT, so the second run starts
+from the state that a completed run leaves, and keeps the second demand, the
+shadow timing and ABORT free. For demand errors each run takes at most 2 N^2 + 1 + 40 = 73
 cycles from its first write, and a depth of 160 holds both runs with the
 cycles between them.
 A copy of the over task with an assertion that no second START happens
@@ -397,34 +406,57 @@ cells and stays there.
 6 Results
 =========
 
-``make formal`` runs the proofs in ``build/formal``, at most
-``FORMAL_JOBS`` (3) at once and the longest first, and fails if any proof
-fails, errors or ends undecided. It must be run from the repository root.
-The results below were measured by one ``make formal`` run on 8 cores
-shared with other jobs (load average 8 to 15), which took 23 minutes. The credit grants task with
-16-bit counts had reached step 32 of 40 after 35 minutes in an earlier run,
-and a run to depth 40 stopped for minutes at step 19 before passing step 28
-after 690 s, so the task is bounded at depth 29 and carries a timeout of
-1,800 s.
+``make formal`` runs the proofs of ``FORMAL_PROOFS`` in ``dv/formal/formal.mk``
+in ``build/formal``, at most ``FORMAL_JOBS`` (2) at once and the longest
+first, and fails if any proof fails, errors or ends undecided. ``make
+formal-long`` runs the proofs of ``FORMAL_LONG_PROOFS`` in the same way. It
+is not part of ``make ci``, because its proofs take from several minutes to
+over an hour each. Both must be run from the repository root, and both print
+the run time of every proof.
 
-================ ======== ========= ================================================
-Proof            Result   Run time  Note
-================ ======== ========= ================================================
-calendar         PASS     4 s       Unbounded, k-induction
-switch           PASS     49 s      Unbounded, k-induction at depth 24
-receive cells    PASS     93 s      Bounded at depth 76
-receive payload  PASS     247 s     Bounded at depth 76
-engine table     PASS     1,383 s   Whole first run, six fixed demands
-engine small     PASS     442 s     Whole first run, free demand, two ports
-engine over      PASS     52 s      Whole demand error run
-credit grants    PASS     771 s     Bounded at depth 29, 16-bit counts
-credit counts    PASS     284 s     Bounded at depth 40, counts below 8
-================ ======== ========= ================================================
+The results below were measured by running each proof alone with sby, two
+to five at a time, on 8 cores shared with synthesis, layout and simulation
+jobs (load average 16 to 40). The credit counts task took 1,066 s there and
+284 s in an earlier ``make formal`` run at a load average of 8 to 15, so the
+times are up to four times those on a quiet machine. The engine table and
+small tasks were not run again. Their wrapper changed only by the
+second-run parameters, which leave a single run unchanged.
 
-The table above is from the checker holding B1 over the cycles without a
-waiting write (section 5). With the checker holding B over every cycle, the
-engine small task passed again in 367 s and the engine over task in 42 s,
-each run alone with sby. The engine table task was not run again with it.
+================ ====== ======== ========= =====================================
+Proof            Target Result   Run time  Note
+================ ====== ======== ========= =====================================
+calendar         formal PASS     22 s      Unbounded, k-induction
+switch           formal PASS     115 s     Unbounded, k-induction at depth 24
+ring             formal PASS     3 s       Unbounded, k-induction at depth 3
+credit ring      formal PASS     286 s     Unbounded, k-induction at depth 16
+credit counts    formal PASS     1,066 s   Bounded at depth 40, counts below 8
+receive cells    formal PASS     229 s     Bounded at depth 76
+receive payload  formal @@RP@@
+engine over      formal PASS     143 s     Whole demand error run
+engine table     long   PASS     1,383 s   Whole first run, six fixed demands,
+                                           earlier run
+engine small     long   PASS     442 s     Whole first run, free demand, two
+                                           ports, earlier run
+engine small     long   @@SA@@
+after
+engine over      long   @@OS@@
+second
+engine small     long   Undecided          Stopped at step 57 of 266 after
+second                                     20 minutes
+credit grants    long   @@CG@@
+================ ====== ======== ========= =====================================
+
+On a quiet machine the proofs of ``make formal`` took about 900 s together
+in the earlier run and this one (credit counts 284 s, receive payload 247 s,
+receive cells 93 s, engine over 52 s, switch 49 s, calendar 4 s, ring 3 s,
+and credit ring estimated at a quarter of its 286 s), which is under ten
+minutes on two cores. Under the load above they took about @@SUM@@ s.
+
+A first version of the ring proof, which kept the checker's model of all 64
+entries and tied every entry to the RAM, did not finish a single induction
+step in five minutes, so the proof watches one entry. A variant of the
+two-port second-run task with the first demand repeated reached step 54 of
+266 in 12 minutes and was stopped.
 
 Each proof was also run once against a copy of the RTL or of the checker
 with a one-line fault, and none of them passed, as listed in the following
@@ -449,6 +481,23 @@ engine small      Support bit taken from R instead of D        Fails at step 27
 engine small      Permutation bound of the checker lowered to  Fails at step 75
                   2                                            (``a_perm_bound``)
 mutant M08        Condition of R relaxed to always             Fails in state 1
+ring              RAM written one entry past the write index   Fails at step 7
+                                                               (``i_ring_entry``),
+                                                               without the
+                                                               invariants at step
+                                                               68 (``a_ring_read``)
+ring              Occupancy bit not cleared by the read        Induction fails
+                                                               (``i_ring_entry``)
+ring              GRANT_LEAD allowed up to 60                  Induction fails
+                                                               (``a_ring_slot``)
+credit ring       Ring written one stage late                  Fails at step 15
+                                                               (``a_write_timed``)
+credit ring       Ring written with the per-input grants       Fails at step 20
+                                                               (``a_write_sent``)
+engine over       No second START allowed (reachability)       Fails at step 69
+second
+engine small      No second START allowed (reachability)       @@PROBE@@
+after
 ================= ============================================ ====================
 
 With the looser register timing of section 7 the credit proof failed on its
@@ -458,6 +507,18 @@ The concurrent assertions of ``rtl/eo_top_checker.sv`` held in every top-level
 case at full size and in the basic case at proof size. With the transmit beat
 fault of the table above, the proof-size basic case stops on the checker's
 beat-cycle assertion.
+
+The concurrent assertions of ``rtl/eo_sched_ring_checker.sv`` and
+``rtl/eo_ring_write_checker.sv`` held in four proof-size runs of the credit
+scheduler testbench (best_effort_1, contention_1, line_card_1 and random_2),
+built with both files added to ``SCHED_CHECKER`` on the make command line.
+None of these runs passed. The first three report errors from the
+testbench's own RING_EMPTY check, which does not yet follow the RING_EMPTY
+rule of section 9.3 of the specification, and best_effort_1 stopped at the
+testbench's limit of 200 errors. random_2 stopped on ``a_refund_matched`` of
+``rtl/eo_credit_scheduler_checker.sv``. The ring checkers were therefore
+exercised only up to those points. They were not run at full size or in a top-level
+case.
 
 The concurrent assertions of ``rtl/eo_decomposition_checker.sv``, with the
 bounds of section 5, held in all 26 runs of ``make engine-test`` (six at
