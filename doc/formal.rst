@@ -95,12 +95,14 @@ t - G - 3 and the ring read of entry t in cycle 2 of slot t + 4 itself.
 
 The grant ring sits between the credit and switch proofs, and its property
 is proved in three parts that meet at the ring ports. The credit ring task
-shows that the scheduler writes entry t mod 64 only in cycle 5 of slot
-t - G - 2, with the grants that the strobe sends for slot t six cycles later.
-The switch proof shows that the crossbar reads entry t mod 64 only in cycle
-T + 34 of slot t, and the calendar proof shows that its row arrives then.
-The ring proof takes both as assumptions and shows that every read returns
-exactly the grants written for its own slot.
+shows that every ring write comes seven cycles after a calendar row, in
+cycle 5, at the ring index of that row, and carries the grants that the
+strobe sends six cycles later. The row of slot t comes in cycle 6 of slot
+t - G - 3, as the calendar proof asserts, so entry t mod 64 is written in
+cycle 5 of slot t - G - 2. The switch proof shows that the crossbar reads
+entry t mod 64 only in cycle T + 34 of slot t, and the calendar proof shows
+that its row arrives then. The ring proof takes both as assumptions and
+shows that every read returns exactly the grants written for its own slot.
 
 The receive bank is one receive port per fabric port with nothing shared, so
 one port stands for all of them. The receive and switch proofs meet at the
@@ -496,7 +498,7 @@ credit ring       Ring written with the per-input grants       Fails at step 20
                                                                (``a_write_sent``)
 engine over       No second START allowed (reachability)       Fails at step 69
 second
-engine small      No second START allowed (reachability)       @@PROBE@@
+engine small      No second START allowed (reachability)       Fails at step 88
 after
 ================= ============================================ ====================
 

@@ -10,6 +10,7 @@ module eo_engine_formal #(
     parameter int CONTROL = 8,
     parameter int SOURCE  = 0,
     parameter int RUNS    = 1,
+    parameter int SECOND_SOURCE = SOURCE,
     // The first run takes a two-port matrix below and is never aborted
     parameter bit FIRST_TABLE = 1'b0,
     // Cycles from START within which every run must end, 0 for no limit
@@ -180,8 +181,8 @@ module eo_engine_formal #(
   always_comb begin
     if (SOURCE == SOURCE_WITHIN) assume (!line_over(first_matrix));
     if (SOURCE == SOURCE_OVER) assume (line_over(first_matrix));
-    if (RUNS > 1 && SOURCE == SOURCE_WITHIN) assume (!line_over(second_matrix));
-    if (RUNS > 1 && SOURCE == SOURCE_OVER) assume (line_over(second_matrix));
+    if (RUNS > 1 && SECOND_SOURCE == SOURCE_WITHIN) assume (!line_over(second_matrix));
+    if (RUNS > 1 && SECOND_SOURCE == SOURCE_OVER) assume (line_over(second_matrix));
   end
 
   // ==========================================================================
@@ -268,7 +269,7 @@ module eo_engine_formal #(
   end
 
   always @(posedge clk) begin
-    if (rst_n && SOURCE == SOURCE_OVER) begin
+    if (rst_n && started_q && (second_q ? SECOND_SOURCE : SOURCE) == SOURCE_OVER) begin
       a_over_stops : assert (run_cycles_q <= 9'(PASS_CYCLES));
     end
     if (rst_n && SOURCE == SOURCE_TABLE) begin
