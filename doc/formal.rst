@@ -160,9 +160,13 @@ Engine:
 * in the second-run tasks, the second demand is of the same kind as the
   first, is written once BUSY has fallen after the first START, and is
   followed by a second START,
-* in task small_after, the first demand is one of three fixed two-port
-  matrices (every line at C, two pairs at C, a sparse one) and the first
-  run is not aborted.
+* in tasks small_after and small_over, the first demand is one of three
+  fixed two-port matrices (every line at C, two pairs at C, a sparse one)
+  and the first run is not aborted. The second demand of small_over has a
+  line above C,
+* in task over_after, the first demand is the first table matrix with
+  input 0 raised to 15, the first run is not aborted, and the second demand
+  is free with a line above C.
 
 Credit:
 
@@ -296,6 +300,10 @@ engine small   abc bmc3         266     Two whole runs at two ports, the
 second                                  second started after the first ends
 engine small   abc bmc3         266     Two whole runs at two ports, the
 after                                   first from three fixed demands
+engine small   abc bmc3         165     A whole demand error run after a
+over                                    whole run from three fixed demands
+engine over    abc bmc3         160     A whole demand error run after a
+after                                   fixed demand error run
 engine over    abc bmc3         160     Two whole demand error runs
 second
 credit grants  abc bmc3         29      Bounded, see below
@@ -352,7 +360,11 @@ of the second. With both demands free (small_second) bmc3 slowed sharply
 from step 50 and reached step 57 in 20 minutes. Task small_after therefore
 fixes the first run to three demands without ABORT, so the second run starts
 from the state that a completed run leaves, and keeps the second demand, the
-shadow timing and ABORT free. For demand errors each run takes at most 2 N^2 + 1 + 40 = 73
+shadow timing and ABORT free. Task small_over does the same with a demand
+error in the second run, which stops within 2 N^2 + 8 cycles, so a depth of
+165 holds it after a first run of up to 120 cycles. At four ports, task
+over_after fixes the first demand error run in the same way and keeps the
+second free, at the depth of 160 of over_second. For demand errors each run takes at most 2 N^2 + 1 + 40 = 73
 cycles from its first write, and a depth of 160 holds both runs with the
 cycles between them.
 A copy of the over task with an assertion that no second START happens
@@ -433,26 +445,31 @@ ring             formal PASS     3 s       Unbounded, k-induction at depth 3
 credit ring      formal PASS     286 s     Unbounded, k-induction at depth 16
 credit counts    formal PASS     1,066 s   Bounded at depth 40, counts below 8
 receive cells    formal PASS     229 s     Bounded at depth 76
-receive payload  formal @@RP@@
+receive payload  formal PASS     976 s     Bounded at depth 76
 engine over      formal PASS     143 s     Whole demand error run
 engine table     long   PASS     1,383 s   Whole first run, six fixed demands,
                                            earlier run
 engine small     long   PASS     442 s     Whole first run, free demand, two
                                            ports, earlier run
-engine small     long   @@SA@@
-after
-engine over      long   @@OS@@
-second
+engine small     formal PASS     282 s     Whole run from a fixed demand,
+over                                       then a whole free demand error run
+engine over      formal PASS     119 s     Fixed demand error run, then a
+after                                      whole free demand error run
+engine small     long   Undecided          Stopped at step 123 of 266 after
+after                                      19 minutes
+engine over      long   Undecided          Stopped at step 96 of 160 after
+second                                     42 minutes
 engine small     long   Undecided          Stopped at step 57 of 266 after
 second                                     20 minutes
 credit grants    long   @@CG@@
 ================ ====== ======== ========= =====================================
 
-On a quiet machine the proofs of ``make formal`` took about 900 s together
-in the earlier run and this one (credit counts 284 s, receive payload 247 s,
-receive cells 93 s, engine over 52 s, switch 49 s, calendar 4 s, ring 3 s,
-and credit ring estimated at a quarter of its 286 s), which is under ten
-minutes on two cores. Under the load above they took about @@SUM@@ s.
+In the earlier ``make formal`` run at the lower load, the proofs that are
+now in ``make formal`` took 729 s together apart from the two ring tasks,
+which is about six minutes on two cores. The ring task takes seconds, and
+the credit ring task was not timed at that load. Under the load above the
+proofs of ``make formal`` took 2,841 s together, about 24 minutes on two
+cores, so ``make formal`` keeps to ten minutes only on a quiet machine.
 
 A first version of the ring proof, which kept the checker's model of all 64
 entries and tied every entry to the RAM, did not finish a single induction
@@ -499,6 +516,10 @@ credit ring       Ring written with the per-input grants       Fails at step 20
 engine over       No second START allowed (reachability)       Fails at step 69
 second
 engine small      No second START allowed (reachability)       Fails at step 88
+after
+engine small      No second START allowed (reachability)       Fails at step 88
+over
+engine over       No second START allowed (reachability)       Fails at step 73
 after
 ================= ============================================ ====================
 

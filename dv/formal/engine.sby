@@ -9,6 +9,7 @@ over
 small_second
 small_after
 small_over
+over_after
 over_second
 
 [options]
@@ -19,6 +20,7 @@ over: depth 80
 small_second: depth 266
 small_after: depth 266
 small_over: depth 165
+over_after: depth 160
 over_second: depth 160
 
 [engines]
@@ -32,6 +34,7 @@ small_after: read_slang --no-synthesis-define -DFORMAL -G SOURCE=0 -G PORTS=2 -G
 small_over: read_slang --no-synthesis-define -DFORMAL -G SOURCE=0 -G PORTS=2 -G RUNS=2 -G RUN_LIMIT=120 -G FIRST_TABLE=1 -G SECOND_SOURCE=1 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_engine_search.sv eo_engine_pairs.sv eo_engine_bitsets.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
 over: read_slang --no-synthesis-define -DFORMAL -G SOURCE=1 -G PORTS=4 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_engine_search.sv eo_engine_pairs.sv eo_engine_bitsets.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
 over_second: read_slang --no-synthesis-define -DFORMAL -G SOURCE=1 -G PORTS=4 -G RUNS=2 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_engine_search.sv eo_engine_pairs.sv eo_engine_bitsets.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
+over_after: read_slang --no-synthesis-define -DFORMAL -G SOURCE=1 -G PORTS=4 -G RUNS=2 -G FIRST_TABLE=1 eo_pkg.sv eo_spread_pkg.sv eo_engine_host_if.sv eo_cal_write_if.sv eo_perm_if.sv eo_ram_1r1w.sv eo_engine_check.sv eo_engine_min_tree.sv eo_engine_search.sv eo_engine_pairs.sv eo_engine_bitsets.sv eo_schedule_engine.sv eo_perm_fifo.sv eo_slot_spreader.sv eo_schedule_unit.sv eo_decomposition_checker.sv eo_engine_formal.sv --top eo_engine_formal
 prep -top eo_engine_formal
 
 [files]

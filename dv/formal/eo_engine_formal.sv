@@ -11,7 +11,7 @@ module eo_engine_formal #(
     parameter int SOURCE  = 0,
     parameter int RUNS    = 1,
     parameter int SECOND_SOURCE = SOURCE,
-    // The first run takes a two-port matrix below and is never aborted
+    // The first run takes a fixed matrix below and is never aborted
     parameter bit FIRST_TABLE = 1'b0,
     // Cycles from START within which every run must end, 0 for no limit
     parameter int RUN_LIMIT = 0
@@ -161,6 +161,15 @@ module eo_engine_formal #(
       assume (choice < 3'(TABLE_SIZE));
       assume (second_choice < 3'(TABLE_SIZE));
     end
+  end else if (FIRST_TABLE && PORTS == 4) begin : g_over_first
+    // The first table matrix with input 0 raised to 15, one above C
+    localparam matrix_t FIRST_OVER = '{
+        10'd2, 10'd1, 10'd5, 10'd2,  10'd2, 10'd4, 10'd2, 10'd2,
+        10'd4, 10'd4, 10'd1, 10'd1,  10'd3, 10'd2, 10'd2, 10'd8
+    };
+
+    assign first_matrix  = FIRST_OVER;
+    assign second_matrix = second_demand;
   end else if (FIRST_TABLE) begin : g_pair_table
     if (PORTS != 2) $error("eo_engine_formal: the first-run table is for two ports");
 

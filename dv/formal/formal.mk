@@ -7,8 +7,8 @@ FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_JOBS   ?= 2
 
 # Proofs in make ci, longest first, and proofs that take too long for it
-FORMAL_PROOFS      := credit:counts receive:payload credit:ring receive:cells engine:over \
-                      switch ring calendar
+FORMAL_PROOFS      := credit:counts receive:payload credit:ring engine:small_over \
+                      receive:cells engine:over engine:over_after switch ring calendar
 FORMAL_LONG_PROOFS := engine:table engine:small_second credit:grants engine:small \
                       engine:over_second engine:small_after
 
