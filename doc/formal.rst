@@ -348,32 +348,34 @@ that every table run ends within 250 cycles of START. This is inside B1, and
 a depth of 290 then holds the whole run. The demand error task asserts that
 the engine stops within the two passes over the demand (40 cycles).
 
+The checker now holds B over every cycle of the run, which the B1 result
+implies, and the small and demand error tasks were run again with it at the
+same depths.
+
 The second-run tasks start a second run as soon as BUSY has fallen after the
 first, whether the first ended with DONE, DEMAND_ERROR or an ABORT. The
 second demand is written in the same 2 N^2 cycles. Two runs of B1 + C cycles
 at two ports need a depth of about 510, which bmc3 did not approach in ten
-minutes (step 55). The two-port task therefore asserts that every run ends
+minutes (step 55). The two-port tasks therefore assert that every run ends
 within 120 cycles of START (``RUN_LIMIT``), as the table task does with 250.
 A run then ends by cycle 2 N^2 + 123, the second START comes 2 N^2 + 1
 cycles after BUSY falls, and a depth of 266 holds both runs and the report
-of the second. With both demands free (small_second) bmc3 slowed sharply
-from step 50 and reached step 57 in 20 minutes. Task small_after therefore
-fixes the first run to three demands without ABORT, so the second run starts
-from the state that a completed run leaves, and keeps the second demand, the
-shadow timing and ABORT free. Task small_over does the same with a demand
-error in the second run, which stops within 2 N^2 + 8 cycles, so a depth of
-165 holds it after a first run of up to 120 cycles. At four ports, task
-over_after fixes the first demand error run in the same way and keeps the
-second free, at the depth of 160 of over_second. For demand errors each run takes at most 2 N^2 + 1 + 40 = 73
-cycles from its first write, and a depth of 160 holds both runs with the
-cycles between them.
-A copy of the over task with an assertion that no second START happens
-failed at step 69, so the second run is reached. The table task has no
-second run, because two table runs need a depth of about 580, which bmc3
-does not reach at four ports. A second free run at four ports is not
-covered. The checker now holds B over every
-cycle of the run, which the B1 result implies, and the small and demand
-error tasks were run again with it at the same depths.
+of the second. For demand errors at four ports each run takes at most
+2 N^2 + 1 + 40 = 73 cycles from its first write, and a depth of 160 holds
+both runs with the cycles between them.
+
+With both demands free, bmc3 slowed sharply from step 50 at two ports
+(small_second) and from step 90 at four ports (over_second). Tasks
+small_after, small_over and over_after therefore fix the first run to one
+or three demands without ABORT, so the second run starts from the state
+that a completed run leaves, and keep the second demand, the shadow timing
+and ABORT free. The second run of small_after has a demand within C, and
+that of small_over and over_after a demand error. A demand error run stops
+within 2 N^2 + 8 cycles, so at two ports a depth of 165 holds it after a
+first run of up to 120 cycles. A copy of each second-run task with an
+assertion that no second START happens failed (section 6), so the second
+run is reached. The table task has no second run, because two table runs
+need a depth of about 580, which bmc3 does not reach at four ports.
 
 Free demand values at four ports were not decided with the earlier engine
 design. With every line sum at most C, bmc3 and smtbmc (yices, bitwuzla, boolector) stopped between steps 58
@@ -388,11 +390,11 @@ choice of weights (a weight at most D' of every pair, not equal to the least
 D'), so a new decomposition changes B and the step costs, not the checker.
 
 The credit grants and counts tasks take the first row in cycle 7 and see
-its grants 13 cycles later, in cycle 20. The counts task, with request counts, credit
-counts and CREDIT_INIT below 8, runs to a depth of 40, which holds five rows
-and the grants of three slots (cycles 20, 28 and 36). With full 16-bit counts
-bmc3 slows sharply from step 19, where the first grants are decided, so the
-grants task stops at a depth of 29. That holds three rows and the grants of
+its grants 13 cycles later, in cycle 20. The counts task, with request
+counts, credit counts and CREDIT_INIT below 8, runs to a depth of 40, which
+holds five rows and the grants of three slots (cycles 20, 28 and 36). With
+full 16-bit counts bmc3 slows sharply from step 19, where the first grants
+are decided, so the grants task stops at a depth of 29. That holds three rows and the grants of
 two slots (cycles 20 and 28), and it reaches every assertion but the ring
 entry. The full-count proof to depth 40 is undecided (section 6), so the
 third grant slot is proved with narrow counts only. The crossbar reads a
@@ -402,8 +404,8 @@ proved instead by the credit ring task, the switch proof and the ring proof
 together (section 2).
 
 The credit ring task keeps only the assertions of the ring write checker,
-and removes the grant checker's assertions with ``chformal``. Every register that
-they depend on is refilled by the slot pipeline within 13 cycles, so
+and removes the grant checker's assertions with ``chformal``. Every register
+that they depend on is refilled by the slot pipeline within 13 cycles, so
 k-induction closes without helper invariants. The ring proof needs the
 invariants of section 4, because an entry waits up to 63 slots for its read.
 
@@ -540,8 +542,7 @@ testbench's own RING_EMPTY check, which does not yet follow the RING_EMPTY
 rule of section 9.3 of the specification, and best_effort_1 stopped at the
 testbench's limit of 200 errors. random_2 stopped on ``a_refund_matched`` of
 ``rtl/eo_credit_scheduler_checker.sv``. The ring checkers were therefore
-exercised only up to those points. They were not run at full size or in a top-level
-case.
+exercised only up to those points, and not in a top-level case.
 
 The concurrent assertions of ``rtl/eo_decomposition_checker.sv``, with the
 bounds of section 5, held in all 26 runs of ``make engine-test`` (six at
@@ -586,9 +587,13 @@ reset with 16-bit counts and five with narrow counts, and only the ring
 write contract is unbounded. The bound on the grants in flight and the pool
 bound after a BE_RESET are asserted in ``rtl/eo_credit_scheduler_checker.sv``
 in simulation only. The ring proofs hold GRANT_LEAD constant in the credit
-part. The engine proofs cover the first run after reset and, at two ports
-and for demand errors, the second run. Runs after the second, and a second
-run at four ports with a demand within C, are not proved.
+part. The engine proofs cover the first run after reset. A second run is proved
+only after a completed first run from fixed demands: at two ports with a
+free demand error run second (small_over), and at four ports with a demand
+error run after a demand error run (over_after). A second run with a free
+demand within C after a completed run (small_after), and second runs with
+both demands free (small_second, over_second), are undecided and make
+``make formal-long`` fail. Runs after the second are not proved.
 
 8 Mutant Equivalence
 ====================

@@ -5,16 +5,16 @@
 `ifdef FORMAL
 
 module eo_engine_formal #(
-    parameter int PORTS   = 4,
-    parameter int SLOTS   = 16,
-    parameter int CONTROL = 8,
-    parameter int SOURCE  = 0,
-    parameter int RUNS    = 1,
+    parameter int PORTS         = 4,
+    parameter int SLOTS         = 16,
+    parameter int CONTROL       = 8,
+    parameter int SOURCE        = 0,
+    parameter int RUNS          = 1,
     parameter int SECOND_SOURCE = SOURCE,
     // The first run takes a fixed matrix below and is never aborted
-    parameter bit FIRST_TABLE = 1'b0,
+    parameter bit FIRST_TABLE   = 1'b0,
     // Cycles from START within which every run must end, 0 for no limit
-    parameter int RUN_LIMIT = 0
+    parameter int RUN_LIMIT     = 0
 ) (
     input logic clk,
 
@@ -66,6 +66,7 @@ module eo_engine_formal #(
   // ==========================================================================
   // SOURCE picks the demand: 0 free with every line sum at most C, 1 free
   // with at least one line above C, 2 one of the proof-size matrices below.
+  // SECOND_SOURCE picks the demand of the second run in the same way.
   // Solvers do not finish a free demand at four ports beyond the first
   // permutations, so the table gives whole runs at four ports.
 

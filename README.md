@@ -181,10 +181,14 @@ finding or a limit of the verification.
 - UNUSED_GRANT and REQUEST_ERROR are compared with the testbench's own event
   counts only while best effort is off, where they must stay zero. Counter
   wrap is not reached in any case.
-- The schedule engine proofs are bounded. They cover the first run after
-  reset, and a second run after the first ends only at two ports and for
-  demand errors (`make formal-long`). At four ports the demand comes from
-  six fixed matrices, and a free demand is proved at two ports only.
+- The schedule engine proofs are bounded and cover the first run after
+  reset. At four ports the demand comes from six fixed matrices, and a free
+  demand is proved at two ports only. A second run is proved only as a
+  demand error run after a completed run from fixed demands (`engine:small_over`,
+  `engine:over_after`). The second-run tasks with a free demand within C
+  after a completed run, or with both demands free (`engine:small_after`,
+  `engine:small_second`, `engine:over_second`), are undecided, so
+  `make formal-long` fails.
 - The credit scheduler grant and pool assertions with full 16-bit counts
   (`credit:grants`) are bounded at depth 29, which holds three rows and the
   grants of two slots, and are undecided to depth 40. `credit:counts` covers
