@@ -448,7 +448,7 @@ credit ring      formal PASS     286 s     Unbounded, k-induction at depth 16
 credit counts    formal PASS     1,066 s   Bounded at depth 40, counts below 8
 receive cells    formal PASS     229 s     Bounded at depth 76
 receive payload  formal PASS     976 s     Bounded at depth 76
-engine over      formal PASS     143 s     Whole demand error run
+engine over      formal PASS     110 s     Whole demand error run
 engine table     long   PASS     1,383 s   Whole first run, six fixed demands,
                                            earlier run
 engine small     long   PASS     442 s     Whole first run, free demand, two
@@ -467,11 +467,12 @@ credit grants    long   @@CG@@
 ================ ====== ======== ========= =====================================
 
 In the earlier ``make formal`` run at the lower load, the proofs that are
-now in ``make formal`` took 729 s together apart from the two ring tasks,
-which is about six minutes on two cores. The ring task takes seconds, and
-the credit ring task was not timed at that load. Under the load above the
-proofs of ``make formal`` took 2,841 s together, about 24 minutes on two
-cores, so ``make formal`` keeps to ten minutes only on a quiet machine.
+now in ``make formal`` took 729 s together, apart from the two ring tasks
+and the two second-run tasks, which did not exist then. That is about six
+minutes on two cores. The ring task takes seconds, and the other three took
+687 s together under the load above. Under that load all proofs of ``make
+formal`` took 3,209 s together, about 27 minutes on two cores, so ``make
+formal`` keeps to about ten minutes only on a quiet machine.
 
 A first version of the ring proof, which kept the checker's model of all 64
 entries and tied every entry to the RAM, did not finish a single induction
@@ -535,12 +536,13 @@ beat-cycle assertion.
 
 The concurrent assertions of ``rtl/eo_sched_ring_checker.sv`` and
 ``rtl/eo_ring_write_checker.sv`` held in four proof-size runs of the credit
-scheduler testbench (best_effort_1, contention_1, line_card_1 and random_2),
+scheduler testbench (proof_best_effort_1, proof_contention_1,
+proof_line_card_1 and proof_random_2) and in the full-size run best_effort_1,
 built with both files added to ``SCHED_CHECKER`` on the make command line.
-None of these runs passed. The first three report errors from the
-testbench's own RING_EMPTY check, which does not yet follow the RING_EMPTY
-rule of section 9.3 of the specification, and best_effort_1 stopped at the
-testbench's limit of 200 errors. random_2 stopped on ``a_refund_matched`` of
+None of these runs passed. Four report errors from the testbench's own
+RING_EMPTY check, which does not yet follow the RING_EMPTY rule of section
+9.3 of the specification, and proof_best_effort_1 stopped at the testbench's
+limit of 200 errors. proof_random_2 stopped on ``a_refund_matched`` of
 ``rtl/eo_credit_scheduler_checker.sv``. The ring checkers were therefore
 exercised only up to those points, and not in a top-level case.
 
