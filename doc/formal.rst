@@ -463,7 +463,9 @@ engine over      long   Undecided          Stopped at step 96 of 160 after
 second                                     42 minutes
 engine small     long   Undecided          Stopped at step 57 of 266 after
 second                                     20 minutes
-credit grants    long   @@CG@@
+credit grants    long   PASS     2,949 s   Bounded at depth 29, 16-bit counts,
+                                           1,272 s of solver time, timeout
+                                           3,600 s
 ================ ====== ======== ========= =====================================
 
 In the earlier ``make formal`` run at the lower load, the proofs that are
@@ -471,8 +473,10 @@ now in ``make formal`` took 729 s together, apart from the two ring tasks
 and the two second-run tasks, which did not exist then. That is about six
 minutes on two cores. The ring task takes seconds, and the other three took
 687 s together under the load above. Under that load all proofs of ``make
-formal`` took 3,209 s together, about 27 minutes on two cores, so ``make
-formal`` keeps to about ten minutes only on a quiet machine.
+formal`` took 3,209 s together, about 27 minutes on two cores. ``make
+formal`` was not timed as a whole on a quiet machine. Scaled by the credit
+counts task, the proofs would take about 900 s together there, under ten
+minutes on two cores.
 
 A first version of the ring proof, which kept the checker's model of all 64
 entries and tied every entry to the RAM, did not finish a single induction
