@@ -157,16 +157,14 @@ Engine:
 * the shadow accepts a write in every cycle of a slot except cycles 0 and 4,
   where it may refuse one,
 * ABORT is free after START,
-* in the second-run tasks, the second demand is of the same kind as the
-  first, is written once BUSY has fallen after the first START, and is
-  followed by a second START,
+* in the second-run tasks, the second demand is written once BUSY has
+  fallen after the first START and is followed by a second START. It is
+  free, within C in small_second and small_after and with a line above C in
+  small_over, over_second and over_after,
 * in tasks small_after and small_over, the first demand is one of three
-  fixed two-port matrices (every line at C, two pairs at C, a sparse one)
-  and the first run is not aborted. The second demand of small_over has a
-  line above C,
-* in task over_after, the first demand is the first table matrix with
-  input 0 raised to 15, the first run is not aborted, and the second demand
-  is free with a line above C.
+  fixed two-port matrices (every line at C, two pairs at C, a sparse one),
+  and in task over_after it is the first table matrix with input 0 raised
+  to 15. In these three tasks the first run is not aborted.
 
 Credit:
 
