@@ -84,7 +84,7 @@ reported without failing the run, and each of them is a known issue below.
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
 | `make mutant-equiv` | Equivalence proofs of the mutants that no test kills |
 | `make coverage` | Line, branch and cover point coverage of `rtl/` over the top-level cases and the unit testbenches, at least 90 % |
-| `make formal` | SymbiYosys proofs at proof size that finish in about ten minutes on two cores |
+| `make formal` | SymbiYosys proofs at proof size that run in `make ci` |
 | `make formal-long` | The longer proofs: engine table, small and second-run tasks, and credit grants (outside `make ci`) |
 | `make spacing` | Target 3 on the reference model with every miss listed (outside `make ci`) |
 | `make engine-spacing` | Target 3 on the RTL engine over 200 matrices (outside `make ci`) |
