@@ -432,9 +432,9 @@ The results below were measured by running each proof alone with sby, two
 to five at a time, on 8 cores shared with synthesis, layout and simulation
 jobs (load average 16 to 40). The credit counts task took 1,066 s there and
 284 s in an earlier ``make formal`` run at a load average of 8 to 15, so the
-times are up to four times those on a quiet machine. The engine table and
-small tasks were not run again. Their wrapper changed only by the
-second-run parameters, which leave a single run unchanged.
+times are up to four times those on a quiet machine. The engine table task
+was not run again. Its wrapper changed only by the second-run parameters,
+which leave a single run unchanged.
 
 ================ ====== ======== ========= =====================================
 Proof            Target Result   Run time  Note
@@ -449,8 +449,8 @@ receive payload  formal PASS     976 s     Bounded at depth 76
 engine over      formal PASS     110 s     Whole demand error run
 engine table     long   PASS     1,383 s   Whole first run, six fixed demands,
                                            earlier run
-engine small     long   PASS     442 s     Whole first run, free demand, two
-                                           ports, earlier run
+engine small     long   PASS     459 s     Whole first run, free demand, two
+                                           ports
 engine small     formal PASS     282 s     Whole run from a fixed demand,
 over                                       then a whole free demand error run
 engine over      formal PASS     119 s     Fixed demand error run, then a
