@@ -448,7 +448,8 @@ receive cells    formal PASS     229 s     Bounded at depth 76
 receive payload  formal PASS     976 s     Bounded at depth 76
 engine over      formal PASS     110 s     Whole demand error run
 engine table     long   PASS     1,383 s   Whole first run, six fixed demands,
-                                           earlier run
+                                           earlier run with the checker
+                                           holding B1 (section 5)
 engine small     long   PASS     459 s     Whole first run, free demand, two
                                            ports
 engine small     formal PASS     282 s     Whole run from a fixed demand,
