@@ -347,8 +347,7 @@ a depth of 290 then holds the whole run. The demand error task asserts that
 the engine stops within the two passes over the demand (40 cycles).
 
 The checker now holds B over every cycle of the run, which the B1 result
-implies, and the small and demand error tasks were run again with it at the
-same depths.
+implies, and every engine task was run again with it at the same depths.
 
 The second-run tasks start a second run as soon as BUSY has fallen after the
 first, whether the first ended with DONE, DEMAND_ERROR or an ABORT. The
@@ -432,9 +431,9 @@ The results below were measured by running each proof alone with sby, two
 to five at a time, on 8 cores shared with synthesis, layout and simulation
 jobs (load average 16 to 40). The credit counts task took 1,066 s there and
 284 s in an earlier ``make formal`` run at a load average of 8 to 15, so the
-times are up to four times those on a quiet machine. The engine table task
-was not run again. Its wrapper changed only by the second-run parameters,
-which leave a single run unchanged.
+times are up to four times those on a quiet machine. The engine table task,
+which an earlier run had passed in 1,383 s with the checker holding B1, now
+passed with the checker holding B over every cycle.
 
 ================ ====== ======== ========= =====================================
 Proof            Target Result   Run time  Note
@@ -447,9 +446,7 @@ credit counts    formal PASS     1,066 s   Bounded at depth 40, counts below 8
 receive cells    formal PASS     229 s     Bounded at depth 76
 receive payload  formal PASS     976 s     Bounded at depth 76
 engine over      formal PASS     110 s     Whole demand error run
-engine table     long   PASS     1,383 s   Whole first run, six fixed demands,
-                                           earlier run with the checker
-                                           holding B1 (section 5)
+engine table     long   PASS     919 s     Whole first run, six fixed demands
 engine small     long   PASS     459 s     Whole first run, free demand, two
                                            ports
 engine small     formal PASS     282 s     Whole run from a fixed demand,

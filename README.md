@@ -115,7 +115,7 @@ named in each row. Targets are the element's requirements.
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,478 of 1,484 lines, 7 points excluded with reasons), over 27 full-size and 2 proof-size cases and 44 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (688 of 693 arms), cover points 9 of 9 | `make coverage` |
-| Proofs at proof size | every property proved | `make formal`: 10 of 10 pass (calendar, switch, ring and credit ring unbounded, 6 bounded, two of them over a second engine run), 3,209 s of proof time under heavy machine load. `make formal-long`: 3 of 6 pass (engine table over a whole first run from an earlier run, engine small over a whole first run, credit grants to depth 29), 3 second-run tasks undecided | `make formal`, `make formal-long` |
+| Proofs at proof size | every property proved | `make formal`: 10 of 10 pass (calendar, switch, ring and credit ring unbounded, 6 bounded, two of them over a second engine run), 3,209 s of proof time under heavy machine load. `make formal-long`: 3 of 6 pass (engine table and small over a whole first run, credit grants to depth 29), 3 second-run tasks undecided | `make formal`, `make formal-long` |
 | `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 28.5 minutes (a clean `.ci/run` with 8 jobs, while a synthesis run held one core) | `.ci/run` |
 
 ## Worst paths after synthesis
