@@ -429,7 +429,7 @@ the run time of every proof.
 
 The results below were measured by running each proof alone with sby, two
 to five at a time, on 8 cores shared with synthesis, layout and simulation
-jobs (load average 16 to 40). The credit counts task took 1,066 s there and
+jobs (load average 10 to 40). The credit counts task took 1,066 s there and
 284 s in an earlier ``make formal`` run at a load average of 8 to 15, so the
 times are up to four times those on a quiet machine. The engine table task,
 which an earlier run had passed in 1,383 s with the checker holding B1, now
