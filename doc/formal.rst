@@ -453,8 +453,8 @@ engine small     formal PASS     282 s     Whole run from a fixed demand,
 over                                       then a whole free demand error run
 engine over      formal PASS     119 s     Fixed demand error run, then a
 after                                      whole free demand error run
-engine small     long   Undecided          Stopped at step 123 of 266 after
-after                                      19 minutes
+engine small     long   Undecided          Stopped at step 168 of 266 after
+after                                      44 minutes
 engine over      long   Undecided          Stopped at step 96 of 160 after
 second                                     42 minutes
 engine small     long   Undecided          Stopped at step 57 of 266 after
