@@ -18,7 +18,10 @@ Euphonia-OTN Interface Specification, section 1.1:
   section 5,
 * the credit scheduler grants only free pairs whose output holds credit, at
   most one grant per input and per output in a slot, and no pool exceeds its
-  CREDIT_INIT.
+  CREDIT_INIT,
+* every grant is written to the grant ring for the slot it was made for and
+  read back by the crossbar exactly once, in cycle T + 34 of that slot, and no
+  ring entry ever holds two slots.
 
 The same flow shows that five mutants that no test kills cannot be seen at
 the pins (section 8).
@@ -29,11 +32,12 @@ proofs are therefore split at the unit interfaces, and every interface
 contract that one proof assumes is asserted by the proof on the other side.
 Each proof wraps the units in a formal-only module under ``FORMAL`` in
 ``dv/formal``. The assertions are immediate, because Yosys takes no sequence
-operators. They sit in the wrapper for the calendar, switch and receive
-proofs, and under ``FORMAL`` in the bound checker for the engine and credit
-proofs. The same properties are written as concurrent SVA in bound checkers
-that run in every Verilator simulation that contains the unit, as listed in
-the following table.
+operators. They sit in the wrapper for the calendar, switch, receive and
+ring proofs, and under ``FORMAL`` in the bound checker for the engine and
+credit proofs. The ring proof states the checks of
+``rtl/eo_sched_ring_checker.sv`` for its watched entry. The same properties
+are written as concurrent SVA in bound checkers that run in every Verilator
+simulation that contains the unit, as listed in the following table.
 
 =================================== ======================= ===========================
 Checker                             Bound to                Simulations
@@ -41,12 +45,16 @@ Checker                             Bound to                Simulations
 ``rtl/eo_top_checker.sv``           ``eo_top``              Top-level cases
 ``rtl/eo_decomposition_checker.sv`` ``eo_schedule_unit``    Engine and top-level cases
 ``rtl/eo_credit_grant_checker.sv``  ``eo_credit_scheduler`` Top-level cases
+``rtl/eo_sched_ring_checker.sv``    ``eo_sched_ring``       Credit scheduler testbench
+                                                            and top-level cases
+``rtl/eo_ring_write_checker.sv``    ``eo_credit_scheduler`` Top-level cases
 =================================== ======================= ===========================
 
-The schedule unit and credit scheduler checkers observe only the units'
-interfaces (``eo_engine_host_if``, ``eo_perm_if``, ``eo_cal_write_if`` and
-the scheduler's ports), so they apply unchanged to a new implementation
-behind those interfaces. The proofs read these checkers with the
+The schedule unit, credit scheduler and ring checkers observe only the
+units' interfaces (``eo_engine_host_if``, ``eo_perm_if``,
+``eo_cal_write_if``, ``eo_ring_if`` and the ports of the scheduler and the
+ring), so they apply unchanged to a new implementation behind those
+interfaces. The proofs read these checkers with the
 ``SYNTHESIS`` macro undefined, so that their ``bind`` statements take
 effect.
 
@@ -74,17 +82,35 @@ credit         eo_credit_scheduler             Enables, BE_RESET, GRANT_LEAD
                                                (held), CREDIT_INIT writes,
                                                headers, calendar rows,
                                                refunds
+ring           eo_sched_ring                   Ring writes (presence, grants,
+                                               selects), GRANT_LEAD, watched
+                                               entry
 ============== =============================== ===============================
 
 The engine proof writes every DEMAND entry in index order through the demand
-window and then pulses START, so one run follows reset. The credit proof
-drives the frame timer, the calendar row of slot t in cycle 6 of slot
+window and then pulses START, so one run follows reset. The second-run tasks
+repeat that sequence with a second demand once BUSY has fallen. The credit
+proof drives the frame timer, the calendar row of slot t in cycle 6 of slot
 t - G - 3 and the ring read of entry t in cycle 2 of slot t + 4 itself.
+
+The grant ring sits between the credit and switch proofs, and its property
+is proved in three parts that meet at the ring ports. The credit ring task
+shows that every ring write comes seven cycles after a calendar row, in
+cycle 5, at the ring index of that row, and carries the grants that the
+strobe sends six cycles later. The row of slot t comes in cycle 6 of slot
+t - G - 3, as the calendar proof asserts, so entry t mod 64 is written in
+cycle 5 of slot t - G - 2. The switch proof shows that the crossbar reads
+entry t mod 64 only in cycle T + 34 of slot t, and the calendar proof shows
+that its row arrives then. The ring proof takes both as assumptions and
+shows that every read returns exactly the grants written for its own slot.
 
 The receive bank is one receive port per fabric port with nothing shared, so
 one port stands for all of them. The receive and switch proofs meet at the
 cell interface in cycle T + 41, and the switch and calendar proofs meet at the
 calendar row in cycle T + 34.
+
+The ring proof watches one entry, chosen by a free value held for the whole
+run. The proof holds for every entry because the choice is free.
 
 Wide data is abstracted by watching one cell. A free input, output, slot and
 data bit, held constant for the whole run, pick the cell, and the proof
@@ -130,11 +156,20 @@ Engine:
   or one of six fixed matrices (table),
 * the shadow accepts a write in every cycle of a slot except cycles 0 and 4,
   where it may refuse one,
-* ABORT is free after START.
+* ABORT is free after START,
+* in the second-run tasks, the second demand is written once BUSY has
+  fallen after the first START and is followed by a second START. It is
+  free, within C in small_second and small_after and with a line above C in
+  small_over, over_second and over_after,
+* in tasks small_after and small_over, the first demand is one of three
+  fixed two-port matrices (every line at C, two pairs at C, a sparse one),
+  and in task over_after it is the first table matrix with input 0 raised
+  to 15. In these three tasks the first run is not aborted.
 
 Credit:
 
 * GRANT_LEAD is constant in 2 to 57,
+* CREDIT_INIT values are at most 32,767,
 * a CREDIT_INIT write pulse comes only when BE_ENABLE has been clear in that
   cycle and the two before and RING_EMPTY was set in the cycle before, one
   port at a time and never with a BE_RESET,
@@ -146,6 +181,14 @@ Credit:
 * control rows reserve nothing,
 * in task counts only, request counts, credit counts and CREDIT_INIT values
   are below 8.
+
+Ring:
+
+* a write comes only in cycle 5 of a slot p and goes to entry
+  (p + G + 2) mod 64, with G from 2 to 57,
+* G changes only while the watched entry holds no grant (the register block
+  refuses GRANT_LEAD while any entry holds one),
+* the crossbar reads entry (p - 4) mod 64 in cycle 2 of every slot p.
 
 The header CRC check of the receive port (``header_good``) is replaced by an
 oracle that is true on exactly the header beats of the line card. SAT solvers
@@ -179,7 +222,9 @@ switch    Each output sends beats only in the first BEATS cycles of a slot,
           cell of the reserved input, or the present best-effort cell of the
           granted input, with its type, tag and data, in cycles T + 48 to
           T + 48 + BEATS - 1. Otherwise the output sends an idle cell. The
-          watched cell is sent on no other output and in no other slot.
+          watched cell is sent on no other output and in no other slot. The
+          crossbar reads the grant ring in cycle T + 34 only, at entry t mod
+          64.
 receive   Beat 0 of every cell reaches the crossbar in cycle T + 41. The
           watched slot's cell is present exactly when the first copy of it
           came in SYNC, of a stored type and inside the receive window, and
@@ -209,12 +254,25 @@ credit    A grant sent to input i for output j in slot t needs i and j free
           output j never exceed the value it was set to. CREDIT_POOL never
           exceeds CREDIT_INIT except within 16 cycles of a CREDIT_INIT
           write. The ring entry the crossbar reads for slot t holds exactly
-          the grants sent for slot t.
+          the grants sent for slot t. Every ring write comes seven cycles
+          after a row, in cycle 5, at the ring index of that row, and every
+          strobe sends exactly the grants of the last ring write, each with
+          the input that the write selects (task ring, with only these two
+          assertions of ``rtl/eo_ring_write_checker.sv``).
+ring      A write with any grant never lands on an entry that holds an unread
+          grant. The read of an entry returns exactly the grants last written
+          to it since its previous read, and nothing when there were none,
+          with ``read_hit`` set exactly when it returns a grant. Those grants
+          were written for the slot of the read.
 ========= ===================================================================
 
 The calendar proof also carries helper invariants over the bank RAMs, the
 register access state and the swap flag of ``eo_calendar_store``, which tie
-the reference images to the RAM contents so that k-induction closes.
+the reference images to the RAM contents so that k-induction closes. The
+ring proof carries three such invariants. The watched entry holds a grant
+only for a slot between the oldest slot not yet read and the newest slot
+written, its occupancy bit and RAM word agree with the model, and the entry
+on its way back from a read agrees with the model of that read.
 
 5 Engines and Depth
 ===================
@@ -236,8 +294,22 @@ engine table   abc bmc3         290     Whole first run after reset, see
 engine small   abc bmc3         252     Whole first run after reset at two
                                         ports, see below
 engine over    abc bmc3         80      Whole demand error run
+engine small   abc bmc3         266     Two whole runs at two ports, the
+second                                  second started after the first ends
+engine small   abc bmc3         266     Two whole runs at two ports, the
+after                                   first from three fixed demands
+engine small   abc bmc3         165     A whole demand error run after a
+over                                    whole run from three fixed demands
+engine over    abc bmc3         160     A whole demand error run after a
+after                                   fixed demand error run
+engine over    abc bmc3         160     Two whole demand error runs
+second
 credit grants  abc bmc3         29      Bounded, see below
 credit counts  abc bmc3         40      Bounded, see below
+credit ring    smtbmc yices     16      k-induction, unbounded. The slot
+                                        pipeline from the row to the strobe
+                                        is 13 cycles
+ring           smtbmc yices     3       k-induction, unbounded
 ============== ================ ======= ========================================
 
 The engine proofs are bounded, but each covers one whole run. The checker
@@ -272,11 +344,35 @@ whole run and the cycle in which its end is reported. At four ports that
 depth would be 1,146, which bmc3 does not reach, so the table task asserts
 that every table run ends within 250 cycles of START. This is inside B1, and
 a depth of 290 then holds the whole run. The demand error task asserts that
-the engine stops within the two passes over the demand (40 cycles). Beyond
-these depths the first run is over, and the proofs say nothing about a
-second run or a START after an abort. The checker now holds B over every
-cycle of the run, which the B1 result implies, and the small and demand
-error tasks were run again with it at the same depths.
+the engine stops within the two passes over the demand (40 cycles).
+
+The checker now holds B over every cycle of the run, which the B1 result
+implies, and every engine task was run again with it at the same depths.
+
+The second-run tasks start a second run as soon as BUSY has fallen after the
+first, whether the first ended with DONE, DEMAND_ERROR or an ABORT. The
+second demand is written in the same 2 N^2 cycles. Two runs of B1 + C cycles
+at two ports need a depth of about 510, which bmc3 did not approach in ten
+minutes (step 55). The two-port tasks therefore assert that every run ends
+within 120 cycles of START (``RUN_LIMIT``), as the table task does with 250.
+A run then ends by cycle 2 N^2 + 123, the second START comes 2 N^2 + 1
+cycles after BUSY falls, and a depth of 266 holds both runs and the report
+of the second. For demand errors at four ports each run takes at most
+2 N^2 + 1 + 40 = 73 cycles from its first write, and a depth of 160 holds
+both runs with the cycles between them.
+
+With both demands free, bmc3 slowed sharply from step 50 at two ports
+(small_second) and from step 90 at four ports (over_second). Tasks
+small_after, small_over and over_after therefore fix the first run to one
+or three demands without ABORT, so the second run starts from the state
+that a completed run leaves, and keep the second demand, the shadow timing
+and ABORT free. The second run of small_after has a demand within C, and
+that of small_over and over_after a demand error. A demand error run stops
+within 2 N^2 + 8 cycles, so at two ports a depth of 165 holds it after a
+first run of up to 120 cycles. A copy of each second-run task with an
+assertion that no second START happens failed (section 6), so the second
+run is reached. The table task has no second run, because two table runs
+need a depth of about 580, which bmc3 does not reach at four ports.
 
 Free demand values at four ports were not decided with the earlier engine
 design. With every line sum at most C, bmc3 and smtbmc (yices, bitwuzla, boolector) stopped between steps 58
@@ -290,17 +386,25 @@ keeps the demand free. The checker keeps only properties that hold for any
 choice of weights (a weight at most D' of every pair, not equal to the least
 D'), so a new decomposition changes B and the step costs, not the checker.
 
-The credit proofs take the first row in cycle 7 and see its grants 13
-cycles later, in cycle 20. The counts task, with request counts, credit
-counts and CREDIT_INIT below 8, runs to a depth of 40, which holds five rows
-and the grants of three slots (cycles 20, 28 and 36). With full 16-bit counts
-bmc3 slows sharply from step 19, where the first grants are decided, so the
-grants task stops at a depth of 29. That holds three rows and the grants of
+The credit grants and counts tasks take the first row in cycle 7 and see
+its grants 13 cycles later, in cycle 20. The counts task, with request
+counts, credit counts and CREDIT_INIT below 8, runs to a depth of 40, which
+holds five rows and the grants of three slots (cycles 20, 28 and 36). With
+full 16-bit counts bmc3 slows sharply from step 19, where the first grants
+are decided, so the grants task stops at a depth of 29. That holds three rows and the grants of
 two slots (cycles 20 and 28), and it reaches every assertion but the ring
 entry. The full-count proof to depth 40 is undecided (section 6), so the
 third grant slot is proved with narrow counts only. The crossbar reads a
 ring entry G + 7 slots after its row, at least 72 cycles, so the ring-entry
-assertion is reached by neither task and is checked in simulation only.
+assertion of the grant checker is reached by neither task. That property is
+proved instead by the credit ring task, the switch proof and the ring proof
+together (section 2).
+
+The credit ring task keeps only the assertions of the ring write checker,
+and removes the grant checker's assertions with ``chformal``. Every register
+that they depend on is refilled by the slot pipeline within 13 cycles, so
+k-induction closes without helper invariants. The ring proof needs the
+invariants of section 4, because an entry waits up to 63 slots for its read.
 
 The receive proof is bounded because the property is false without a bound
 (section 7). In 76 steps from reset the watched slot ranges from (65535, 12)
@@ -315,34 +419,66 @@ cells and stays there.
 6 Results
 =========
 
-``make formal`` runs the proofs in ``build/formal``, at most
-``FORMAL_JOBS`` (3) at once and the longest first, and fails if any proof
-fails, errors or ends undecided. It must be run from the repository root.
-The results below were measured by one ``make formal`` run on 8 cores
-shared with other jobs (load average 8 to 15), which took 23 minutes. The credit grants task with
-16-bit counts had reached step 32 of 40 after 35 minutes in an earlier run,
-and a run to depth 40 stopped for minutes at step 19 before passing step 28
-after 690 s, so the task is bounded at depth 29 and carries a timeout of
-1,800 s.
+``make formal`` runs the proofs of ``FORMAL_PROOFS`` in ``dv/formal/formal.mk``
+in ``build/formal``, at most ``FORMAL_JOBS`` (2) at once and the longest
+first, and fails if any proof fails, errors or ends undecided. ``make
+formal-long`` runs the proofs of ``FORMAL_LONG_PROOFS`` in the same way. It
+is not part of ``make ci``, because its proofs take from several minutes to
+over an hour each. Both must be run from the repository root, and both print
+the run time of every proof.
 
-================ ======== ========= ================================================
-Proof            Result   Run time  Note
-================ ======== ========= ================================================
-calendar         PASS     4 s       Unbounded, k-induction
-switch           PASS     49 s      Unbounded, k-induction at depth 24
-receive cells    PASS     93 s      Bounded at depth 76
-receive payload  PASS     247 s     Bounded at depth 76
-engine table     PASS     1,383 s   Whole first run, six fixed demands
-engine small     PASS     442 s     Whole first run, free demand, two ports
-engine over      PASS     52 s      Whole demand error run
-credit grants    PASS     771 s     Bounded at depth 29, 16-bit counts
-credit counts    PASS     284 s     Bounded at depth 40, counts below 8
-================ ======== ========= ================================================
+The results below were measured by running each proof alone with sby, two
+to five at a time, on 8 cores shared with synthesis, layout and simulation
+jobs (load average 10 to 40). The credit counts task took 1,066 s there and
+284 s in an earlier ``make formal`` run at a load average of 8 to 15, so the
+times are up to four times those on a quiet machine. The engine table task,
+which an earlier run had passed in 1,383 s with the checker holding B1, now
+passed with the checker holding B over every cycle.
 
-The table above is from the checker holding B1 over the cycles without a
-waiting write (section 5). With the checker holding B over every cycle, the
-engine small task passed again in 367 s and the engine over task in 42 s,
-each run alone with sby. The engine table task was not run again with it.
+================ ====== ======== ========= =====================================
+Proof            Target Result   Run time  Note
+================ ====== ======== ========= =====================================
+calendar         formal PASS     22 s      Unbounded, k-induction
+switch           formal PASS     115 s     Unbounded, k-induction at depth 24
+ring             formal PASS     3 s       Unbounded, k-induction at depth 3
+credit ring      formal PASS     286 s     Unbounded, k-induction at depth 16
+credit counts    formal PASS     1,066 s   Bounded at depth 40, counts below 8
+receive cells    formal PASS     229 s     Bounded at depth 76
+receive payload  formal PASS     976 s     Bounded at depth 76
+engine over      formal PASS     110 s     Whole demand error run
+engine table     long   PASS     919 s     Whole first run, six fixed demands
+engine small     long   PASS     459 s     Whole first run, free demand, two
+                                           ports
+engine small     formal PASS     282 s     Whole run from a fixed demand,
+over                                       then a whole free demand error run
+engine over      formal PASS     119 s     Fixed demand error run, then a
+after                                      whole free demand error run
+engine small     long   Undecided          Stopped at step 168 of 266 after
+after                                      44 minutes
+engine over      long   Undecided          Stopped at step 96 of 160 after
+second                                     42 minutes
+engine small     long   Undecided          Stopped at step 57 of 266 after
+second                                     20 minutes
+credit grants    long   PASS     2,949 s   Bounded at depth 29, 16-bit counts,
+                                           1,272 s of solver time, timeout
+                                           3,600 s
+================ ====== ======== ========= =====================================
+
+In the earlier ``make formal`` run at the lower load, the proofs that are
+now in ``make formal`` took 729 s together, apart from the two ring tasks
+and the two second-run tasks, which did not exist then. That is about six
+minutes on two cores. The ring task takes seconds, and the other three took
+687 s together under the load above. Under that load all proofs of ``make
+formal`` took 3,209 s together, about 27 minutes on two cores. ``make
+formal`` was not timed as a whole on a quiet machine. Scaled by the credit
+counts task, the proofs would take about 900 s together there, under ten
+minutes on two cores.
+
+A first version of the ring proof, which kept the checker's model of all 64
+entries and tied every entry to the RAM, did not finish a single induction
+step in five minutes, so the proof watches one entry. A variant of the
+two-port second-run task with the first demand repeated reached step 54 of
+266 in 12 minutes and was stopped.
 
 Each proof was also run once against a copy of the RTL or of the checker
 with a one-line fault, and none of them passed, as listed in the following
@@ -367,6 +503,27 @@ engine small      Support bit taken from R instead of D        Fails at step 27
 engine small      Permutation bound of the checker lowered to  Fails at step 75
                   2                                            (``a_perm_bound``)
 mutant M08        Condition of R relaxed to always             Fails in state 1
+ring              RAM written one entry past the write index   Fails at step 7
+                                                               (``i_ring_entry``),
+                                                               without the
+                                                               invariants at step
+                                                               68 (``a_ring_read``)
+ring              Occupancy bit not cleared by the read        Induction fails
+                                                               (``i_ring_entry``)
+ring              GRANT_LEAD allowed up to 60                  Induction fails
+                                                               (``a_ring_slot``)
+credit ring       Ring written one stage late                  Fails at step 15
+                                                               (``a_write_timed``)
+credit ring       Ring written with the per-input grants       Fails at step 20
+                                                               (``a_write_sent``)
+engine over       No second START allowed (reachability)       Fails at step 69
+second
+engine small      No second START allowed (reachability)       Fails at step 88
+after
+engine small      No second START allowed (reachability)       Fails at step 88
+over
+engine over       No second START allowed (reachability)       Fails at step 73
+after
 ================= ============================================ ====================
 
 With the looser register timing of section 7 the credit proof failed on its
@@ -376,6 +533,18 @@ The concurrent assertions of ``rtl/eo_top_checker.sv`` held in every top-level
 case at full size and in the basic case at proof size. With the transmit beat
 fault of the table above, the proof-size basic case stops on the checker's
 beat-cycle assertion.
+
+The concurrent assertions of ``rtl/eo_sched_ring_checker.sv`` and
+``rtl/eo_ring_write_checker.sv`` held in four proof-size runs of the credit
+scheduler testbench (proof_best_effort_1, proof_contention_1,
+proof_line_card_1 and proof_random_2) and in the full-size run best_effort_1,
+built with both files added to ``SCHED_CHECKER`` on the make command line.
+None of these runs passed. Four report errors from the testbench's own
+RING_EMPTY check, which does not yet follow the RING_EMPTY rule of section
+9.3 of the specification, and proof_best_effort_1 stopped at the testbench's
+limit of 200 errors. proof_random_2 stopped on ``a_refund_matched`` of
+``rtl/eo_credit_scheduler_checker.sv``. The ring checkers were therefore
+exercised only up to those points, and not in a top-level case.
 
 The concurrent assertions of ``rtl/eo_decomposition_checker.sv``, with the
 bounds of section 5, held in all 26 runs of ``make engine-test`` (six at
@@ -414,9 +583,19 @@ The proofs do not cover a reset during traffic, port reset and port disable,
 CRC errors, gaps inside a cell, the grant fields in transmit headers, the
 credit count, or the header CRC on transmit. These are covered by the
 simulation tests only. The credit proof does not check the request and grant
-counters, the grant-count refresh, RING_EMPTY or the alarms. It reaches
-three rows from reset with 16-bit counts and five with narrow counts. The
-engine proofs cover the first run after reset only.
+counters, the grant-count refresh, RING_EMPTY, the grants in flight kept for
+BE_RESET, or the alarms. Its grant and pool assertions reach three rows from
+reset with 16-bit counts and five with narrow counts, and only the ring
+write contract is unbounded. The bound on the grants in flight and the pool
+bound after a BE_RESET are asserted in ``rtl/eo_credit_scheduler_checker.sv``
+in simulation only. The ring proofs hold GRANT_LEAD constant in the credit
+part. The engine proofs cover the first run after reset. A second run is proved
+only after a completed first run from fixed demands: at two ports with a
+free demand error run second (small_over), and at four ports with a demand
+error run after a demand error run (over_after). A second run with a free
+demand within C after a completed run (small_after), and second runs with
+both demands free (small_second, over_second), are undecided and make
+``make formal-long`` fail. Runs after the second are not proved.
 
 8 Mutant Equivalence
 ====================

@@ -85,7 +85,8 @@ reported without failing the run, and each of them is a known issue below.
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
 | `make mutant-equiv` | Equivalence proofs of the mutants that no test kills |
 | `make coverage` | Line, branch and cover point coverage of `rtl/` over the top-level cases and the unit testbenches, at least 90 % |
-| `make formal` | SymbiYosys proofs at proof size |
+| `make formal` | SymbiYosys proofs at proof size that run in `make ci` |
+| `make formal-long` | The longer proofs: engine table, small and second-run tasks, and credit grants (outside `make ci`) |
 | `make spacing` | Target 3 on the reference model with every miss listed (outside `make ci`) |
 | `make engine-spacing` | Target 3 on the RTL engine over 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 with the hierarchy kept, and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports, outside `make ci`) |
@@ -118,7 +119,7 @@ named in each row. Targets are the element's requirements.
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,478 of 1,484 lines, 7 points excluded with reasons), over 27 full-size and 2 proof-size cases and 44 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (688 of 693 arms), cover points 9 of 9 | `make coverage` |
-| Proofs at proof size | every property proved | 9 of 9 pass (2 unbounded, 7 bounded, the engine ones each over a whole first run) | `make formal` |
+| Proofs at proof size | every property proved | `make formal`: 10 of 10 pass (calendar, switch, ring and credit ring unbounded, 6 bounded, two of them over a second engine run), 3,209 s of proof time under heavy machine load. `make formal-long`: 3 of 6 pass (engine table and small over a whole first run, credit grants to depth 29), 3 second-run tasks undecided | `make formal`, `make formal-long` |
 | `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 28.5 minutes (a clean `.ci/run` with 8 jobs, while a synthesis run held one core) | `.ci/run` |
 
 ## Worst paths after synthesis
@@ -212,17 +213,25 @@ finding or a limit of the verification.
   zero-delay, the bound checkers are not part of it, and the Verilator build
   simulates the flops with the models of `dv/gls/asap7_flops.v`, because
   Verilator gives the PDK's UDP flops no nonblocking update.
-- The schedule engine proofs are bounded to the first run after reset. At
-  four ports the demand comes from six fixed matrices, and a free demand is
-  proved at two ports only.
-- The credit scheduler proof with full 16-bit counts (`credit:grants`) is
-  bounded at depth 29, which holds three rows and the grants of two slots,
-  and is undecided to depth 40. `credit:counts` covers depth 40 with counts
-  and CREDIT_INIT below 8. Neither reaches the ring read, so the ring-entry
-  property is checked in simulation only.
+- The schedule engine proofs are bounded and cover the first run after
+  reset. At four ports the demand comes from six fixed matrices, and a free
+  demand is proved at two ports only. A second run is proved only as a
+  demand error run after a completed run from fixed demands (`engine:small_over`,
+  `engine:over_after`). The second-run tasks with a free demand within C
+  after a completed run, or with both demands free (`engine:small_after`,
+  `engine:small_second`, `engine:over_second`), are undecided, so
+  `make formal-long` fails.
+- The credit scheduler grant and pool assertions with full 16-bit counts
+  (`credit:grants`) are bounded at depth 29, which holds three rows and the
+  grants of two slots, and are undecided to depth 40. `credit:counts` covers
+  depth 40 with counts and CREDIT_INIT below 8. The ring entry property is
+  proved unbounded by the ring write contract (`credit:ring`), the crossbar
+  read timing (`switch`) and the ring itself (`ring`), with GRANT_LEAD held
+  constant in the scheduler part. The grants in flight kept for BE_RESET and
+  RING_EMPTY are checked in simulation only.
 - The receive proofs are bounded at depth 76. The whole `eo_top` is not
-  proved as one design, only its calendar, receive, switch, schedule unit
-  and credit scheduler parts.
+  proved as one design, only its calendar, receive, switch, schedule unit,
+  credit scheduler and grant ring parts.
 - Five mutants (M03, M04, M08, M11 and M17) are proved equivalent rather
   than killed, by a miter of two copies of the element (`make
   mutant-equiv`), because eqy proves partitions from free register values
