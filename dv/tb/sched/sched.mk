@@ -14,7 +14,7 @@ SCHED_TIMEOUT ?= 900
 SCHED_INTERFACES := $(addprefix rtl/,eo_timer_if.sv eo_port_ctrl_if.sv eo_event_if.sv \
                     eo_rx_hdr_if.sv eo_cal_sched_if.sv eo_ring_if.sv eo_grant_tx_if.sv)
 SCHED_UNIT       := $(filter rtl/eo_sched_%.sv rtl/eo_credit_scheduler.sv,$(RTL_FILES))
-SCHED_CHECKER    := $(wildcard rtl/eo_credit_scheduler_checker.sv)
+SCHED_CHECKER    := $(wildcard rtl/eo_credit_scheduler_checker.sv rtl/eo_ring_write_checker.sv)
 SCHED_SOURCES    := rtl/eo_pkg.sv $(SCHED_INTERFACES) rtl/eo_frame_timer.sv $(SCHED_UNIT) \
                     $(SCHED_CHECKER) $(SCHED_DIR)/eo_sched_tb_pkg.sv $(SCHED_DIR)/eo_sched_tb.sv
 SCHED_WAIVERS    := rtl/eo_lint.vlt $(SCHED_DIR)/eo_sched_tb.vlt
