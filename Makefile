@@ -20,7 +20,7 @@ export OBJCACHE       ?= $(shell command -v ccache > /dev/null && echo ccache)
 export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 
-.PHONY: all ci lint test model-test elab formal spacing synth clean \
+.PHONY: all ci lint test model-test elab formal spacing synth pnr clean \
         mutants mutants-lines mutants-draw mutants-draw-credit coverage coverage-report
 
 all: lint test elab
@@ -317,3 +317,49 @@ synth:
 	LIB_DIR=$(SYNTH_OUT)/lib OUT=$(SYNTH_OUT) sta -no_splash -exit syn/sta.tcl > $(SYNTH_OUT)/sta.log
 	grep -A3 "Chip area\|Number of cells" $(SYNTH_OUT)/stat.txt | head -20
 	grep -E "^wns|^tns" $(SYNTH_OUT)/timing.txt
+
+# ============================================================================
+# Layout
+# ============================================================================
+# The stock OpenROAD flow on one unit at a time, because the eight-port
+# element is over 40,000 cells. Yosys cuts each unit out of the element, so
+# the flow sees flat ports instead of interfaces. UNIT=name runs one block,
+# and the default runs them all, smallest first.
+
+# The crossbar and the credit scheduler are over 40,000 cells at eight ports,
+# so they are laid out at four.
+PNR_PORTS   := 8
+PNR_REDUCED := eo_crossbar eo_credit_scheduler
+pnr_ports    = $(if $(filter $(PNR_REDUCED),$(1)),4,$(PNR_PORTS))
+PNR_UNITS   := eo_frame_timer eo_calendar_store eo_tx_port eo_rx_port eo_crossbar \
+               eo_csr eo_schedule_unit eo_credit_scheduler
+PNR_OUT   := $(abspath $(BUILD))/pnr
+
+pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+           DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$(1) WORK_HOME=$(PNR_OUT)/$(1)
+
+pnr:
+	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory $(PNR_OUT)/$$unit/result.txt || status=1; \
+	done; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  cat $(PNR_OUT)/$$unit/result.txt 2> /dev/null || cat $(PNR_OUT)/$$unit/failed.txt 2> /dev/null || \
+	    echo "$$unit not finished"; echo; \
+	done; exit $$status
+
+$(PNR_OUT)/%/unit.v: $(RTL_FILES) syn/pnr/unit.tcl
+	mkdir -p $(@D)
+	UNIT=$* PORTS=$(call pnr_ports,$*) OUT=$(@D) $(YOSYS) -q -l $(@D)/unit.log -c syn/pnr/unit.tcl
+
+# A block passes with every net routed, no router DRC violation and no
+# negative setup or hold slack at either corner. The flow resumes from its
+# last finished step, so the run time is summed over the logs of the steps.
+$(PNR_OUT)/%/result.txt: $(PNR_OUT)/%/unit.v syn/pnr/config.mk syn/pnr/pnr.sdc syn/pnr/report.tcl
+	$(call pnr_flow,$*) finish > $(@D)/flow.log 2>&1
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl > $(@D)/report.log 2>&1
+	printf "%-12s %d\n" ports $(call pnr_ports,$*) >> $@
+	$(PYTHON) $(FLOW_HOME)/util/genElapsedTime.py -d $(@D)/logs/asap7/$*/base 2> /dev/null | \
+	  awk '$$1 == "Total" { printf "%-12s %d\n", "minutes", ($$2 + 59) / 60 }' >> $@
+	awk '$$1 == "routed" && $$2 != "yes" { bad = 1 } $$1 == "drc" && $$2 != 0 { bad = 1 } \
+	     $$1 ~ /\.(max|min)$$/ && $$2 < 0 { bad = 1 } END { exit bad }' $@ || \
+	  { cat $@; mv $@ $(@D)/failed.txt; exit 1; }

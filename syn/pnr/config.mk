@@ -1,0 +1,34 @@
+# ----------------------------------------------------------------------------
+# config.mk : OpenROAD flow settings for one unit of the element
+# ----------------------------------------------------------------------------
+
+export PLATFORM      = asap7
+export DESIGN_NAME   = $(UNIT)
+export VERILOG_FILES = $(WORK_HOME)/unit.v
+export SDC_FILE      = $(dir $(DESIGN_CONFIG))pnr.sdc
+
+# Corners
+# Synthesis and repair see the slow corner, and signoff reads both.
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros
+MACROS                  = fakeram7_256x256 fakeregfile_32x46 fakeregfile_128x64
+export ADDITIONAL_LEFS  = $(MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+export ADDITIONAL_LIBS  = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+export MACRO_PLACE_HALO = 14 14
+
+# Synthesis
+# Adders are left to ABC, because hold repair fails on the half-adder cell
+# (ODB-1200 on its second output, HAxp5 pin SN).
+export ADDER_MAP_FILE =
+
+# Floorplan
+export CORE_UTILIZATION       ?= 40
+export CORE_ASPECT_RATIO       = 1
+export CORE_MARGIN             = 2
+export PLACE_DENSITY_LB_ADDON  = 0.10
+
+export NUM_CORES ?= 3
