@@ -1,5 +1,5 @@
 # ----------------------------------------------------------------------------
-# Makefile : lint, test, elaboration, formal, mutants and synthesis
+# Makefile : lint, test, elaboration, formal, mutants, synthesis and layout
 # ----------------------------------------------------------------------------
 
 SHELL        := /bin/bash

@@ -88,6 +88,7 @@ reported without failing the run, and each of them is a known issue below.
 | `make spacing` | Target 3 on the reference model with every miss listed (outside `make ci`) |
 | `make engine-spacing` | Target 3 on the RTL engine over 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports, outside `make ci`) |
+| `make pnr` | OpenROAD layout of every unit on ASAP7, or of one with `UNIT=name` (outside `make ci`) |
 
 The mutants of `dv/mutants/mutants.tsv` are deliberate test bugs, each
 applied to a copy of the sources. The runner finds a mutant's line by its
