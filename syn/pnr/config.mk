@@ -26,7 +26,16 @@ export MACRO_PLACE_HALO = 14 14
 export ADDER_MAP_FILE =
 
 # Floorplan
+# Every macro keeps a 14 um halo, so the rows beside it are wide enough for
+# taps, and the halos of the receive port's six small macros and of the
+# calendar's eight large ones do not fit in the core that 40 % gives.
 export CORE_UTILIZATION       ?= 40
+ifeq ($(UNIT),eo_rx_port)
+export CORE_UTILIZATION        = 10
+endif
+ifeq ($(UNIT),eo_calendar_store)
+export CORE_UTILIZATION        = 30
+endif
 export CORE_ASPECT_RATIO       = 1
 export CORE_MARGIN             = 2
 export PLACE_DENSITY_LB_ADDON  = 0.10

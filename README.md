@@ -156,6 +156,71 @@ the following table. No datapath unit appears among them.
 | +870.5 | `paddr[3]` | `credit_init[428]` |
 | +870.5 | `paddr[3]` | `credit_init[429]` |
 
+## Layout
+
+`make pnr` takes the element through the stock OpenROAD flow on ASAP7. The
+eight-port element is 177,091 cells after synthesis, and a layout runs whole
+only under 40,000 cells, so the element is laid out unit by unit. Yosys
+elaborates `eo_top` with its hierarchy kept and writes one unit instance as
+a Verilog module with flat ports, because the flow cannot take
+SystemVerilog interfaces as the ports of its top module. Every block is laid
+out from the same configuration (`syn/pnr/config.mk`, selected by `UNIT`)
+and the same constraints (`syn/pnr/pnr.sdc`). `make pnr` runs the blocks in
+the order of the table below, and `make pnr UNIT=eo_crossbar` runs one.
+
+The units and the size at which each is laid out are listed in the
+following table. Cell counts are those of `make synth SYNTH_PORTS=8`, summed
+over the modules of each unit.
+
+| Unit | Instance | Cells at 8 ports | Laid out |
+|---|---|---|---|
+| `eo_frame_timer` | `u_timer` | 227 | whole, 8 ports |
+| `eo_calendar_store` | `u_calendar` | 2,839 and 8 `fakeram7_256x256` | whole, 8 ports |
+| `eo_tx_port` | `u_tx.g_port[0].u_port` | 2,955 (bank 23,698) | one port of 8 |
+| `eo_rx_port` | `u_rx.g_port[0].u_port` | 3,506 and 6 `fakeregfile_32x46` (bank 28,124 and 48 macros) | one port of 8 |
+| `eo_crossbar` | `u_crossbar` | 40,329 | whole, 4 ports |
+| `eo_csr` | `u_csr` | 20,619 | whole, 8 ports |
+| `eo_schedule_unit` | `u_schedule` | 26,813 | whole, 8 ports |
+| `eo_credit_scheduler` | `u_scheduler` | 53,205 | whole, 4 ports |
+
+The crossbar and the credit scheduler are over 40,000 cells at eight ports,
+so they are laid out at four, the smallest size the crossbar's output tree
+allows. The receive and transmit banks are under 40,000 cells, but each is
+eight copies of one port with 58 cells of its own, so a single port is laid
+out to keep the run time down on a shared machine.
+
+The clock is 2,500 ps on `clk`, and every other port, `rst_n` included,
+carries separate minimum and maximum delays with no exception. Inputs and
+outputs have a maximum of 750 ps (30 % of the period, as in the synthesis
+constraints). The minimum is 20 ps on inputs and 0 ps on outputs. The delays
+are taken from the clock pin of one of the unit's own flops
+(`-reference_pin`), so after clock tree synthesis they include the tree
+latency at each corner, as the flops of a neighbouring unit would. Timing is
+signed off with the parasitics of the routed layout at the slow corner (WC,
+SS libraries) and the fast corner (BC, FF libraries). The RAM macros have a
+single timing model, which is read at both corners. The flow is told not to
+map adders onto the half-adder cell, because its hold repair stops with
+ODB-1200 on that cell's second output. Every macro keeps a 14 um halo, so
+the rows beside it are wide enough for tap cells, and the receive port and
+the calendar store are floorplanned at 10 % and 30 % core utilization
+instead of 40 % to make room for the halos.
+
+The results of `make pnr` are listed in the following table. A block passes
+with every net routed, no violation left by the detailed router and no
+negative setup or hold slack at either corner. Slack is in picoseconds.
+Cells exclude fillers and taps. The run time is the flow's own, summed over
+its steps, with three threads per block on an 8-core machine shared with
+other runs.
+
+| Block | Ports | Cells | Macros | Every net routed | DRC violations | WC setup | WC hold | BC setup | BC hold | Run time (min) |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `eo_frame_timer` | 8 | 274 | 0 | yes | 0 | +622.0 | +53.3 | +833.3 | +35.8 | 7 |
+| `eo_tx_port` | 8 | 3,549 | 0 | yes | 0 | +1208.9 | +4.3 | +1508.4 | +13.4 | 57 |
+
+The receive port, the calendar store, the crossbar, the control and status
+unit, the schedule unit and the credit scheduler have not finished a layout
+yet, so they have no row.
+
 ## Known issues
 
 Each entry below is a missing feature, a missed target, an open review
@@ -173,11 +238,11 @@ finding or a limit of the verification.
 - The full-size synthesis figures are of the element before the credit
   scheduler and the present schedule engine were added. The complete
   element has been synthesized at eight ports only (+811.8 ps).
-- `make pnr` is not written, and no timing after placement exists. The
-  eight-port element is over 40,000 cells after synthesis, so the layout
-  has to run unit by unit. Every group of four ports decodes its own copy of
-  the frame timer, and the timing depends on placement keeping each copy
-  near its group.
+- The element is laid out only unit by unit, so the paths between units are
+  covered by the port budgets of `syn/pnr/pnr.sdc` alone. Every group of
+  four ports decodes its own copy of the frame timer, and whether the
+  placement of a whole element keeps each copy near its group is not
+  checked. Six of the eight blocks have no layout result yet (see Layout).
 - The per-input counter RAMs of the credit scheduler (1,024 bits each) and
   the 32 column banks of the engine's pair RAM (32 x 30 bits each) are below
   the RAM wrapper's macro threshold and map to flops.
