@@ -347,6 +347,8 @@ pnr:
 	    echo "$$unit not finished"; echo; \
 	done; exit $$status
 
+.PRECIOUS: $(PNR_OUT)/%/unit.v
+
 $(PNR_OUT)/%/unit.v: $(RTL_FILES) syn/pnr/unit.tcl
 	mkdir -p $(@D)
 	UNIT=$* PORTS=$(call pnr_ports,$*) OUT=$(@D) $(YOSYS) -q -l $(@D)/unit.log -c syn/pnr/unit.tcl

@@ -217,9 +217,19 @@ other runs.
 | `eo_frame_timer` | 8 | 274 | 0 | yes | 0 | +622.0 | +53.3 | +833.3 | +35.8 | 7 |
 | `eo_tx_port` | 8 | 3,549 | 0 | yes | 0 | +1208.9 | +4.3 | +1508.4 | +13.4 | 57 |
 
-The receive port, the calendar store, the crossbar, the control and status
-unit, the schedule unit and the credit scheduler have not finished a layout
-yet, so they have no row.
+Six blocks have no result row. The layout runs of the calendar store, the
+receive port and the crossbar were started, and the other three were not
+run, because the flows share a machine with other runs and three threads
+each. The state of each is listed in the following table.
+
+| Block | State |
+|---|---|
+| `eo_rx_port` | Detailed routing unfinished (801 violations after the first pass) |
+| `eo_calendar_store` | Detailed routing stopped by the out-of-memory killer at 11 GB |
+| `eo_crossbar` | Detailed routing unfinished (2,460 violations after the first pass) |
+| `eo_csr` | Not run |
+| `eo_schedule_unit` | Not run |
+| `eo_credit_scheduler` | Not run |
 
 ## Known issues
 
@@ -238,11 +248,17 @@ finding or a limit of the verification.
 - The full-size synthesis figures are of the element before the credit
   scheduler and the present schedule engine were added. The complete
   element has been synthesized at eight ports only (+811.8 ps).
+- Two of the eight units have a finished layout (`make pnr`), the frame
+  timer and one transmit port. The receive port, the calendar store and the
+  crossbar did not finish detailed routing, and the control and status unit,
+  the schedule unit and the credit scheduler were not run, so no timing
+  after placement exists for them. The calendar store's detailed routing
+  was stopped by the out-of-memory killer at 11 GB on the shared machine.
 - The element is laid out only unit by unit, so the paths between units are
   covered by the port budgets of `syn/pnr/pnr.sdc` alone. Every group of
   four ports decodes its own copy of the frame timer, and whether the
   placement of a whole element keeps each copy near its group is not
-  checked. Six of the eight blocks have no layout result yet (see Layout).
+  checked.
 - The per-input counter RAMs of the credit scheduler (1,024 bits each) and
   the 32 column banks of the engine's pair RAM (32 x 30 bits each) are below
   the RAM wrapper's macro threshold and map to flops.
