@@ -19,6 +19,7 @@ MACROS                  = fakeram7_256x256 fakeregfile_32x46 fakeregfile_128x64
 export ADDITIONAL_LEFS  = $(MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
 export ADDITIONAL_LIBS  = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 export MACRO_PLACE_HALO = 14 14
+export GDS_ALLOW_EMPTY  = fake.*
 
 # Synthesis
 # Adders are left to ABC, because hold repair fails on the half-adder cell

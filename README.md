@@ -212,23 +212,32 @@ Cells exclude fillers and taps. The run time is the flow's own, summed over
 its steps, with three threads per block on an 8-core machine shared with
 other runs.
 
-| Block | Ports | Cells | Macros | Every net routed | DRC violations | WC setup | WC hold | BC setup | BC hold | Run time (min) |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `eo_frame_timer` | 8 | 274 | 0 | yes | 0 | +622.0 | +53.3 | +833.3 | +35.8 | 7 |
-| `eo_tx_port` | 8 | 3,549 | 0 | yes | 0 | +1208.9 | +4.3 | +1508.4 | +13.4 | 57 |
+| Block | Ports | Cells | Macros | Every net routed | DRC violations | WC setup | WC hold | BC setup | BC hold | Run time (min) | Passes |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `eo_frame_timer` | 8 | 274 | 0 | yes | 0 | +622.0 | +53.3 | +833.3 | +35.8 | 7 | yes |
+| `eo_tx_port` | 8 | 3,549 | 0 | yes | 0 | +1208.9 | +4.3 | +1508.4 | +13.4 | 57 | yes |
+| `eo_rx_port` | 8 | 4,523 | 6 | yes | 0 | +645.2 | +39.3 | +1231.4 | +4.0 | 46 | yes |
+| `eo_crossbar` | 4 | 13,690 | 0 | yes | 0 | +910.1 | -1.2 | +959.5 | +3.8 | 104 | no |
 
-Six blocks have no result row. The layout runs of the calendar store, the
-receive port and the crossbar were started, and the other three were not
-run, because the flows share a machine with other runs and three threads
-each. The state of each is listed in the following table.
+The crossbar is routed with no violation, but one input path misses hold by
+1.2 ps at the slow corner (`cells.data[747]` to `fanout_q[747]`), because
+the clock reaches that flop 25 ps later than the reference flop after
+routing, and the flow repairs hold only up to global routing.
+
+The receive port's run stopped at the final GDS merge, because the flow
+allowed an empty GDS cell only for `fakeram` macros and not for
+`fakeregfile_32x46`. The routed layout was complete, and its row was taken
+from it with the same report step. The allowance is now in the
+configuration, but the run has not been repeated with it.
+
+The blocks without a result row are listed in the following table with
+their state. The flows share a machine with other runs, three threads each.
 
 | Block | State |
 |---|---|
-| `eo_rx_port` | Detailed routing unfinished (801 violations after the first pass) |
 | `eo_calendar_store` | Detailed routing stopped by the out-of-memory killer at 11 GB |
-| `eo_crossbar` | Detailed routing unfinished (2,460 violations after the first pass) |
 | `eo_csr` | Not run |
-| `eo_schedule_unit` | Not run |
+| `eo_schedule_unit` | Started, then stopped during synthesis for lack of time |
 | `eo_credit_scheduler` | Not run |
 
 ## Known issues
@@ -248,12 +257,15 @@ finding or a limit of the verification.
 - The full-size synthesis figures are of the element before the credit
   scheduler and the present schedule engine were added. The complete
   element has been synthesized at eight ports only (+811.8 ps).
-- Two of the eight units have a finished layout (`make pnr`), the frame
-  timer and one transmit port. The receive port, the calendar store and the
-  crossbar did not finish detailed routing, and the control and status unit,
-  the schedule unit and the credit scheduler were not run, so no timing
-  after placement exists for them. The calendar store's detailed routing
-  was stopped by the out-of-memory killer at 11 GB on the shared machine.
+- Four of the eight units have a finished layout (`make pnr`). The frame
+  timer, one transmit port and one receive port pass. The crossbar at four
+  ports is routed with no violation but misses hold by 1.2 ps on one input
+  at the slow corner, and a hold margin before routing
+  (`HOLD_SLACK_MARGIN`) has not been tried. The calendar store's detailed
+  routing was stopped by the out-of-memory killer at 11 GB on the shared
+  machine. The control and status unit, the schedule unit and the credit
+  scheduler were not laid out, so no timing after placement exists for
+  them.
 - The element is laid out only unit by unit, so the paths between units are
   covered by the port budgets of `syn/pnr/pnr.sdc` alone. Every group of
   four ports decodes its own copy of the frame timer, and whether the
