@@ -159,8 +159,9 @@ the following table. No datapath unit appears among them.
 ## Layout
 
 `make pnr` takes the element through the stock OpenROAD flow on ASAP7. The
-eight-port element is 177,091 cells after synthesis, and a layout runs whole
-only under 40,000 cells, so the element is laid out unit by unit. Yosys
+eight-port element is several times 40,000 cells after synthesis, and a
+layout runs whole only under 40,000 cells, so the element is laid out unit
+by unit. Yosys
 elaborates `eo_top` with its hierarchy kept and writes one unit instance as
 a Verilog module with flat ports, because the flow cannot take
 SystemVerilog interfaces as the ports of its top module. Every block is laid
