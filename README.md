@@ -91,6 +91,7 @@ reported without failing the run, and each of them is a known issue below.
 | `make engine-spacing` | Target 3 on the RTL engine over 200 matrices (outside `make ci`) |
 | `make synth` | Synthesis onto ASAP7 with the hierarchy kept, and worst paths at 400 MHz (`SYNTH_PORTS=8` for eight ports, outside `make ci`) |
 | `make gls` | Synthesis of the proof-size element, the proof-size cases on its netlist in Verilator and a reset from X in Icarus (outside `make ci`) |
+| `make pnr` | OpenROAD layout of every unit on ASAP7, or of one with `UNIT=name` (outside `make ci`) |
 
 The mutants of `dv/mutants/mutants.tsv` are deliberate test bugs, each
 applied to a copy of the sources. The runner finds a mutant's line by its
@@ -185,6 +186,91 @@ Macros are counted with the cells.
 | Frame timer (`u_timer`) | 227 | 29 | 227 | 29 | 0 |
 | Element | 195,854 | 41,194 | 1,510,213 | 221,270 | 210 |
 
+## Layout
+
+`make pnr` takes the element through the stock OpenROAD flow on ASAP7. The
+eight-port element is several times 40,000 cells after synthesis, and a
+layout runs whole only under 40,000 cells, so the element is laid out unit
+by unit. Yosys
+elaborates `eo_top` with its hierarchy kept and writes one unit instance as
+a Verilog module with flat ports, because the flow cannot take
+SystemVerilog interfaces as the ports of its top module. Every block is laid
+out from the same configuration (`syn/pnr/config.mk`, selected by `UNIT`)
+and the same constraints (`syn/pnr/pnr.sdc`). `make pnr` runs the blocks in
+the order of the table below, and `make pnr UNIT=eo_crossbar` runs one.
+
+The units and the size at which each is laid out are listed in the
+following table. Cell counts are those of `make synth SYNTH_PORTS=8`, summed
+over the modules of each unit.
+
+| Unit | Instance | Cells at 8 ports | Laid out |
+|---|---|---|---|
+| `eo_frame_timer` | `u_timer` | 227 | whole, 8 ports |
+| `eo_calendar_store` | `u_calendar` | 2,839 and 8 `fakeram7_256x256` | whole, 8 ports |
+| `eo_tx_port` | `u_tx.g_port[0].u_port` | 2,955 (bank 23,698) | one port of 8 |
+| `eo_rx_port` | `u_rx.g_port[0].u_port` | 3,506 and 6 `fakeregfile_32x46` (bank 28,124 and 48 macros) | one port of 8 |
+| `eo_crossbar` | `u_crossbar` | 40,329 | whole, 4 ports |
+| `eo_csr` | `u_csr` | 20,619 | whole, 8 ports |
+| `eo_schedule_unit` | `u_schedule` | 26,813 | whole, 8 ports |
+| `eo_credit_scheduler` | `u_scheduler` | 53,205 | whole, 4 ports |
+
+The crossbar and the credit scheduler are over 40,000 cells at eight ports,
+so they are laid out at four, the smallest size the crossbar's output tree
+allows. The receive and transmit banks are under 40,000 cells, but each is
+eight copies of one port with 58 cells of its own, so a single port is laid
+out to keep the run time down on a shared machine.
+
+The clock is 2,500 ps on `clk`, and every other port, `rst_n` included,
+carries separate minimum and maximum delays with no exception. Inputs and
+outputs have a maximum of 750 ps (30 % of the period, as in the synthesis
+constraints). The minimum is 20 ps on inputs and 0 ps on outputs. The delays
+are taken from the clock pin of one of the unit's own flops
+(`-reference_pin`), so after clock tree synthesis they include the tree
+latency at each corner, as the flops of a neighbouring unit would. Timing is
+signed off with the parasitics of the routed layout at the slow corner (WC,
+SS libraries) and the fast corner (BC, FF libraries). The RAM macros have a
+single timing model, which is read at both corners. The flow is told not to
+map adders onto the half-adder cell, because its hold repair stops with
+ODB-1200 on that cell's second output. Every macro keeps a 14 um halo, so
+the rows beside it are wide enough for tap cells, and the receive port and
+the calendar store are floorplanned at 10 % and 30 % core utilization
+instead of 40 % to make room for the halos.
+
+The results of `make pnr` are listed in the following table. A block passes
+with every net routed, no violation left by the detailed router and no
+negative setup or hold slack at either corner. Slack is in picoseconds.
+Cells exclude fillers and taps. The run time is the flow's own, summed over
+its steps, with three threads per block on an 8-core machine shared with
+other runs.
+
+| Block | Ports | Cells | Macros | Every net routed | DRC violations | WC setup | WC hold | BC setup | BC hold | Run time (min) | Passes |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `eo_frame_timer` | 8 | 274 | 0 | yes | 0 | +622.0 | +53.3 | +833.3 | +35.8 | 7 | yes |
+| `eo_tx_port` | 8 | 3,549 | 0 | yes | 0 | +1208.9 | +4.3 | +1508.4 | +13.4 | 57 | yes |
+| `eo_rx_port` | 8 | 4,523 | 6 | yes | 0 | +645.2 | +39.3 | +1231.4 | +4.0 | 46 | yes |
+| `eo_crossbar` | 4 | 13,690 | 0 | yes | 0 | +910.1 | -1.2 | +959.5 | +3.8 | 104 | no |
+
+The crossbar is routed with no violation, but one input path misses hold by
+1.2 ps at the slow corner (`cells.data[747]` to `fanout_q[747]`), because
+the clock reaches that flop 25 ps later than the reference flop after
+routing, and the flow repairs hold only up to global routing.
+
+The receive port's run stopped at the final GDS merge, because the flow
+allowed an empty GDS cell only for `fakeram` macros and not for
+`fakeregfile_32x46`. The routed layout was complete, and its row was taken
+from it with the same report step. The allowance is now in the
+configuration, but the run has not been repeated with it.
+
+The blocks without a result row are listed in the following table with
+their state. The flows share a machine with other runs, three threads each.
+
+| Block | State |
+|---|---|
+| `eo_calendar_store` | Detailed routing stopped by the out-of-memory killer at 11 GB |
+| `eo_csr` | Not run |
+| `eo_schedule_unit` | Started, then stopped during synthesis for lack of time |
+| `eo_credit_scheduler` | Not run |
+
 ## Known issues
 
 Each entry below is a missing feature, a missed target, an open review
@@ -196,11 +282,20 @@ finding or a limit of the verification.
   that baseline. The output then keeps one credit fewer for each such cell
   until its next BE_RESET, as section 12 of the interface specification
   states.
-- `make pnr` is not written, and no timing after placement exists. The
-  eight-port element is over 40,000 cells after synthesis, so the layout
-  has to run unit by unit. Every group of four ports decodes its own copy of
-  the frame timer, and the timing depends on placement keeping each copy
-  near its group.
+- Four of the eight units have a finished layout (`make pnr`). The frame
+  timer, one transmit port and one receive port pass. The crossbar at four
+  ports is routed with no violation but misses hold by 1.2 ps on one input
+  at the slow corner, and a hold margin before routing
+  (`HOLD_SLACK_MARGIN`) has not been tried. The calendar store's detailed
+  routing was stopped by the out-of-memory killer at 11 GB on the shared
+  machine. The control and status unit, the schedule unit and the credit
+  scheduler were not laid out, so no timing after placement exists for
+  them.
+- The element is laid out only unit by unit, so the paths between units are
+  covered by the port budgets of `syn/pnr/pnr.sdc` alone. Every group of
+  four ports decodes its own copy of the frame timer, and whether the
+  placement of a whole element keeps each copy near its group is not
+  checked.
 - The per-input counter RAMs of the credit scheduler (1,024 bits each) and
   the 32 column banks of the engine's pair RAM (32 x 30 bits each) are below
   the RAM wrapper's macro threshold and map to flops.
