@@ -435,34 +435,34 @@ times are up to four times those on a quiet machine. The engine table task,
 which an earlier run had passed in 1,383 s with the checker holding B1, now
 passed with the checker holding B over every cycle.
 
-================ ====== ======== ========= =====================================
-Proof            Target Result   Run time  Note
-================ ====== ======== ========= =====================================
-calendar         formal PASS     22 s      Unbounded, k-induction
-switch           formal PASS     115 s     Unbounded, k-induction at depth 24
-ring             formal PASS     3 s       Unbounded, k-induction at depth 3
-credit ring      formal PASS     286 s     Unbounded, k-induction at depth 16
-credit counts    formal PASS     1,066 s   Bounded at depth 40, counts below 8
-receive cells    formal PASS     229 s     Bounded at depth 76
-receive payload  formal PASS     976 s     Bounded at depth 76
-engine over      formal PASS     110 s     Whole demand error run
-engine table     long   PASS     919 s     Whole first run, six fixed demands
-engine small     long   PASS     459 s     Whole first run, free demand, two
-                                           ports
-engine small     formal PASS     282 s     Whole run from a fixed demand,
-over                                       then a whole free demand error run
-engine over      formal PASS     119 s     Fixed demand error run, then a
-after                                      whole free demand error run
-engine small     long   Undecided          Stopped at step 168 of 266 after
-after                                      44 minutes
-engine over      long   Undecided          Stopped at step 96 of 160 after
-second                                     42 minutes
-engine small     long   Undecided          Stopped at step 57 of 266 after
-second                                     20 minutes
-credit grants    long   PASS     2,949 s   Bounded at depth 29, 16-bit counts,
-                                           1,272 s of solver time, timeout
-                                           3,600 s
-================ ====== ======== ========= =====================================
+=================== ====== ========= ========= =====================================
+Proof               Target Result    Run time  Note
+=================== ====== ========= ========= =====================================
+calendar            formal PASS      22 s      Unbounded, k-induction
+switch              formal PASS      115 s     Unbounded, k-induction at depth 24
+ring                formal PASS      3 s       Unbounded, k-induction at depth 3
+credit ring         formal PASS      286 s     Unbounded, k-induction at depth 16
+credit counts       formal PASS      1,066 s   Bounded at depth 40, counts below 8
+receive cells       formal PASS      229 s     Bounded at depth 76
+receive payload     formal PASS      976 s     Bounded at depth 76
+engine over         formal PASS      110 s     Whole demand error run
+engine table        long   PASS      919 s     Whole first run, six fixed demands
+engine small        long   PASS      459 s     Whole first run, free demand, two
+                                               ports
+engine small_over   formal PASS      282 s     Whole run from a fixed demand,
+                                               then a whole free demand error run
+engine over_after   formal PASS      119 s     Fixed demand error run, then a
+                                               whole free demand error run
+engine small_after  long   Undecided           Stopped at step 168 of 266 after
+                                               44 minutes
+engine over_second  long   Undecided           Stopped at step 96 of 160 after
+                                               42 minutes
+engine small_second long   Undecided           Stopped at step 57 of 266 after
+                                               20 minutes
+credit grants       long   PASS      2,949 s   Bounded at depth 29, 16-bit counts,
+                                               1,272 s of solver time, timeout
+                                               3,600 s
+=================== ====== ========= ========= =====================================
 
 In the earlier ``make formal`` run at the lower load, the proofs that are
 now in ``make formal`` took 729 s together, apart from the two ring tasks

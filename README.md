@@ -106,22 +106,22 @@ named in each row. Targets are the element's requirements.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over 794,889 reserved cells in 27 full-size cases, including the skew limit, switchovers, engine calendars and best-effort traffic | `make test` (top-level cases) |
+| Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over 1,194,501 reserved cells in 33 full-size cases, including the skew limit, switchovers, engine calendars and best-effort traffic | `make test` (top-level cases) |
 | Permutations, full 32 x 32 demand | at most 994 | at most 115 (seeds 1 to 10), 109 to 118 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 30,478 from start to the last shadow write (seeds 1 to 10), 29,052 to 30,857 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % (202,121 of 204,800) on the RTL engine and on the reference model, misses listed per row | `make engine-spacing` (RTL), `make spacing` (model) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.84 % (48,308 cells in 48,384 free pairs over three frames, every input backlogged) | `make test` (case `be_half_calendar`) |
-| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 195,854 cells (41,194 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
-| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +936.4 ps, best-effort reset to credit pool in the credit scheduler (no wire load) | `make synth SYNTH_PORTS=8` |
+| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 196,858 cells (41,438 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
+| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +898.9 ps, credit count to credit pool in the credit scheduler (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 1,510,213 cells (221,270 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +755.3 ps, CREDIT_INIT write to credit pool in the credit scheduler (no wire load) | `make synth` |
 | Proof-size netlist, top-level cases | pass against the reference model's expectation files | `basic` and `interrupts` pass on the netlist from five random starting states (72 and 473 reserved cells, latency 48 cycles) | `make gls` |
 | Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
-| RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,478 of 1,484 lines, 7 points excluded with reasons), over 27 full-size and 2 proof-size cases and 44 unit testbench runs | `make coverage` |
-| RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (688 of 693 arms), cover points 9 of 9 | `make coverage` |
+| RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,510 of 1,516 lines, 7 points excluded with reasons), over 33 full-size and 3 proof-size cases and 52 unit testbench runs | `make coverage` |
+| RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (701 of 706 arms), cover points 9 of 9 | `make coverage` |
 | Proofs at proof size | every property proved | `make formal`: 10 of 10 pass (calendar, switch, ring and credit ring unbounded, 6 bounded, two of them over a second engine run), 3,209 s of proof time under heavy machine load. `make formal-long`: 3 of 6 pass (engine table and small over a whole first run, credit grants to depth 29), 3 second-run tasks undecided | `make formal`, `make formal-long` |
-| `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 28.5 minutes (a clean `.ci/run` with 8 jobs, while a synthesis run held one core) | `.ci/run` |
+| `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 23.4 minutes (a clean `.ci/run` with 8 jobs, while a full-size synthesis run held one core) | `.ci/run` |
 
 ## Worst paths after synthesis
 
@@ -142,16 +142,16 @@ input to `rst_n`.
 
 | Slack (ps) | Start | End |
 |---|---|---|
-| +936.4 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[127]` |
-| +939.4 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[93]` |
-| +940.0 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[94]` |
-| +940.6 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[95]` |
-| +941.0 | `u_scheduler/credit_base_q[97]` | `u_scheduler/pool_q[110]` |
-| +943.7 | `u_scheduler/credit_base_q[97]` | `u_scheduler/pool_q[111]` |
-| +949.3 | `u_scheduler/init_write[3]` | `u_scheduler/pool_q[63]` |
-| +949.8 | `u_scheduler/credit_base_q[37]` | `u_scheduler/pool_q[47]` |
-| +950.5 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[126]` |
-| +952.9 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[125]` |
+| +898.9 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[96]` |
+| +898.9 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[105]` |
+| +899.1 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[102]` |
+| +903.0 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[107]` |
+| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[106]` |
+| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[101]` |
+| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[99]` |
+| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[103]` |
+| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[100]` |
+| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[104]` |
 
 The ten worst setup paths of the full-size element (`make synth`) are
 listed in the following table. Every one of them ends in the credit pool of
@@ -177,14 +177,14 @@ Macros are counted with the cells.
 | Unit | Cells, 8 ports | Flops, 8 ports | Cells, 32 ports | Flops, 32 ports | Macros, 32 ports |
 |---|---|---|---|---|---|
 | Crossbar (`u_crossbar`) | 40,329 | 6,326 | 634,000 | 49,944 | 0 |
-| Credit scheduler (`u_scheduler`) | 53,205 | 8,629 | 312,699 | 49,783 | 3 |
+| Credit scheduler (`u_scheduler`) | 54,211 | 8,873 | 312,699 | 49,783 | 3 |
 | Schedule unit (`u_schedule`) | 26,813 | 4,046 | 317,769 | 44,040 | 0 |
-| Receive ports (`u_rx`) | 28,124 | 7,842 | 112,610 | 31,368 | 192 |
+| Receive ports (`u_rx`) | 28,185 | 7,842 | 112,610 | 31,368 | 192 |
 | Transmit ports (`u_tx`) | 23,698 | 10,434 | 94,600 | 41,736 | 0 |
-| Registers and counters (`u_csr`) | 20,619 | 3,541 | 30,290 | 3,591 | 7 |
+| Registers and counters (`u_csr`) | 20,556 | 3,541 | 30,290 | 3,591 | 7 |
 | Calendar store (`u_calendar`) | 2,839 | 347 | 8,018 | 779 | 8 |
 | Frame timer (`u_timer`) | 227 | 29 | 227 | 29 | 0 |
-| Element | 195,854 | 41,194 | 1,510,213 | 221,270 | 210 |
+| Element | 196,858 | 41,438 | 1,510,213 | 221,270 | 210 |
 
 ## Layout
 
@@ -208,11 +208,11 @@ over the modules of each unit.
 | `eo_frame_timer` | `u_timer` | 227 | whole, 8 ports |
 | `eo_calendar_store` | `u_calendar` | 2,839 and 8 `fakeram7_256x256` | whole, 8 ports |
 | `eo_tx_port` | `u_tx.g_port[0].u_port` | 2,955 (bank 23,698) | one port of 8 |
-| `eo_rx_port` | `u_rx.g_port[0].u_port` | 3,506 and 6 `fakeregfile_32x46` (bank 28,124 and 48 macros) | one port of 8 |
+| `eo_rx_port` | `u_rx.g_port[0].u_port` | 3,509 and 6 `fakeregfile_32x46` (bank 28,185 and 48 macros) | one port of 8 |
 | `eo_crossbar` | `u_crossbar` | 40,329 | whole, 4 ports |
-| `eo_csr` | `u_csr` | 20,619 | whole, 8 ports |
+| `eo_csr` | `u_csr` | 20,556 | whole, 8 ports |
 | `eo_schedule_unit` | `u_schedule` | 26,813 | whole, 8 ports |
-| `eo_credit_scheduler` | `u_scheduler` | 53,205 | whole, 4 ports |
+| `eo_credit_scheduler` | `u_scheduler` | 54,211 | whole, 4 ports |
 
 The crossbar and the credit scheduler are over 40,000 cells at eight ports,
 so they are laid out at four, the smallest size the crossbar's output tree
