@@ -291,6 +291,8 @@ finding or a limit of the verification.
   machine. The control and status unit, the schedule unit and the credit
   scheduler were not laid out, so no timing after placement exists for
   them.
+- The four finished layouts were made before the last change to the credit
+  scheduler and the register decoder, which touches none of their RTL.
 - The element is laid out only unit by unit, so the paths between units are
   covered by the port budgets of `syn/pnr/pnr.sdc` alone. Every group of
   four ports decodes its own copy of the frame timer, and whether the
