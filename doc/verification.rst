@@ -1624,12 +1624,13 @@ the other two.
 --------------------
 
 The RTL runs of section 4 never take the macro branch of the RAM wrappers.
-The proof-size cases ``basic`` and ``interrupts`` therefore first run on the
+The proof-size cases ``basic``, ``interrupts`` and ``be_frame_load``
+therefore first run on the
 RTL built with ``EO_ASAP7_MACROS`` and the macro models of section 12.1, with
 every bound checker in place. A fault of a wrapper or a model shows up there
 and is not mistaken for a netlist fault.
 
-The same cases ``basic`` and ``interrupts`` run on the netlist in
+The same cases run on the netlist in
 Verilator, with the stimulus and expectation files of the RTL runs. The
 testbench is built with the define ``EO_GATE_LEVEL``, which instantiates
 ``eo_top`` without parameters. Every check of the testbench works on the pins
@@ -1666,14 +1667,17 @@ The results of ``make gls`` are given in the following table.
 ================================ ========= ====== ==========================================
 Run                              Tool      Result Figures
 ================================ ========= ====== ==========================================
-Proof-size netlist               Yosys     Built  86,260 cells, 20,587 flops, 24 macros
+Proof-size netlist               Yosys     Built  86,726 cells, 20,723 flops, 24 macros
 ``basic``, RTL with macros       Verilator Pass   72 reserved cells, latency 48 cycles
 ``interrupts``, RTL with macros  Verilator Pass   473 reserved cells, latency 48 cycles,
                                                   20 ``irq`` checks
+``be_frame_load``, RTL, macros   Verilator Pass   44 reserved cells, latency 48 cycles
 ``basic`` on the netlist         Verilator Pass   Seeds 1 to 5, 72 reserved cells,
                                                   latency 48 cycles
 ``interrupts`` on the netlist    Verilator Pass   Seeds 1 to 5, 473 reserved cells,
                                                   latency 48 cycles, 20 ``irq`` checks
+``be_frame_load`` on the netlist Verilator Pass   Seeds 1 to 5, 44 reserved cells,
+                                                  latency 48 cycles
 Reset of 1 cycle from X          Icarus    Pass   Control outputs known and idle
                                                   ``tx_data`` zero in all 1,012 cycles,
                                                   three reads exact

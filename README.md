@@ -115,7 +115,7 @@ named in each row. Targets are the element's requirements.
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +898.9 ps, credit count to credit pool in the credit scheduler (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 1,510,213 cells (221,270 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +755.3 ps, CREDIT_INIT write to credit pool in the credit scheduler (no wire load) | `make synth` |
-| Proof-size netlist, top-level cases | pass against the reference model's expectation files | `basic` and `interrupts` pass on the netlist from five random starting states (72 and 473 reserved cells, latency 48 cycles) | `make gls` |
+| Proof-size netlist, top-level cases | pass against the reference model's expectation files | the three proof-size cases (`basic`, `interrupts`, `be_frame_load`) pass on the netlist from five random starting states each, every reserved cell at 48 cycles | `make gls` |
 | Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,510 of 1,516 lines, 7 points excluded with reasons), over 33 full-size and 3 proof-size cases and 52 unit testbench runs | `make coverage` |
