@@ -672,7 +672,8 @@ The generator writes every case at one size into a folder:
    python3 dv/model/eo_gen_cases.py --out build/cases_proof --size proof
    python3 dv/model/eo_gen_cases.py --out build/cases --case drain
 
-Only ``basic`` and ``interrupts`` have a proof-size build. The output depends only on the seeds.
+Only ``basic``, ``interrupts`` and ``be_frame_load`` have a proof-size build. The
+output depends only on the seeds.
 ``python3 dv/model/eo_ref_model.py --selftest`` checks the CRC against its
 check value and the scalar and vector forms of the payload function.
 
