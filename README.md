@@ -113,8 +113,8 @@ named in each row. Targets are the element's requirements.
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.84 % (48,308 cells in 48,384 free pairs over three frames, every input backlogged) | `make test` (case `be_half_calendar`) |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 196,858 cells (41,438 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +898.9 ps, credit count to credit pool in the credit scheduler (no wire load) | `make synth SYNTH_PORTS=8` |
-| Full-size element after synthesis | reported | 1,510,213 cells (221,270 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
-| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +755.3 ps, CREDIT_INIT write to credit pool in the credit scheduler (no wire load) | `make synth` |
+| Full-size element after synthesis | reported | 1,515,452 cells (222,162 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
+| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +772.8 ps, best-effort reset to credit pool in the credit scheduler (no wire load) | `make synth` |
 | Proof-size netlist, top-level cases | pass against the reference model's expectation files | the three proof-size cases (`basic`, `interrupts`, `be_frame_load`) pass on the netlist from five random starting states each, every reserved cell at 48 cycles | `make gls` |
 | Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
@@ -128,7 +128,7 @@ named in each row. Targets are the element's requirements.
 Synthesis keeps the hierarchy, and every instance becomes a module of its
 own. ABC maps each module without the arrival times at its inputs, so a path
 that crosses units with logic on both sides can come out slower than in a
-flat netlist. A full-size run takes about 83 minutes on a shared eight-core
+flat netlist. A full-size run takes 74 to 83 minutes on a shared eight-core
 machine, 50 of them in technology mapping, and an eight-port run 11 to 18
 minutes.
 
@@ -159,16 +159,16 @@ the credit scheduler, and no datapath unit appears among them.
 
 | Slack (ps) | Start | End |
 |---|---|---|
-| +755.3 | `u_scheduler/init_write[18]` | `u_scheduler/pool_q[303]` |
-| +763.9 | `u_scheduler/be_reset[0]` | `u_scheduler/pool_q[15]` |
-| +767.6 | `u_scheduler/be_reset[16]` | `u_scheduler/pool_q[270]` |
-| +768.9 | `u_scheduler/be_reset[16]` | `u_scheduler/pool_q[271]` |
-| +769.7 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[94]` |
-| +770.4 | `u_scheduler/be_reset[29]` | `u_scheduler/pool_q[478]` |
-| +773.2 | `u_scheduler/be_reset[0]` | `u_scheduler/pool_q[14]` |
-| +774.4 | `u_scheduler/credit_count[80]` | `u_scheduler/pool_q[95]` |
-| +775.1 | `u_scheduler/init_write[14]` | `u_scheduler/pool_q[239]` |
-| +775.5 | `u_scheduler/be_reset[16]` | `u_scheduler/pool_q[269]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[115]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[116]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[117]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[118]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[119]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[120]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[121]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[122]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[123]` |
+| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[124]` |
 
 The cells of each unit, summed over its own modules, are given in the
 following table for both sizes (`make synth SYNTH_PORTS=8`, `make synth`).
@@ -177,14 +177,14 @@ Macros are counted with the cells.
 | Unit | Cells, 8 ports | Flops, 8 ports | Cells, 32 ports | Flops, 32 ports | Macros, 32 ports |
 |---|---|---|---|---|---|
 | Crossbar (`u_crossbar`) | 40,329 | 6,326 | 634,000 | 49,944 | 0 |
-| Credit scheduler (`u_scheduler`) | 54,211 | 8,873 | 312,699 | 49,783 | 3 |
-| Schedule unit (`u_schedule`) | 26,813 | 4,046 | 317,769 | 44,040 | 0 |
-| Receive ports (`u_rx`) | 28,185 | 7,842 | 112,610 | 31,368 | 192 |
+| Credit scheduler (`u_scheduler`) | 54,211 | 8,873 | 318,068 | 50,675 | 3 |
+| Schedule unit (`u_schedule`) | 26,813 | 4,046 | 317,701 | 44,040 | 0 |
+| Receive ports (`u_rx`) | 28,185 | 7,842 | 112,547 | 31,368 | 192 |
 | Transmit ports (`u_tx`) | 23,698 | 10,434 | 94,600 | 41,736 | 0 |
-| Registers and counters (`u_csr`) | 20,556 | 3,541 | 30,290 | 3,591 | 7 |
+| Registers and counters (`u_csr`) | 20,556 | 3,541 | 30,291 | 3,591 | 7 |
 | Calendar store (`u_calendar`) | 2,839 | 347 | 8,018 | 779 | 8 |
 | Frame timer (`u_timer`) | 227 | 29 | 227 | 29 | 0 |
-| Element | 196,858 | 41,438 | 1,510,213 | 221,270 | 210 |
+| Element | 196,858 | 41,438 | 1,515,452 | 222,162 | 210 |
 
 ## Layout
 
