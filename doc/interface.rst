@@ -461,13 +461,21 @@ and pool[j] is not zero.
 
 The scheduler computes a maximal matching of the requested pairs with a
 wrapped wavefront arbiter. Diagonal k holds the pairs (i, (i + k) mod PORTS).
-Starting from diagonal s(t) = t mod PORTS and going up modulo PORTS, every
-pair of the diagonal that is requested and whose input and output are both
-still unmatched is granted. Each grant increments grant[i][j], decrements
-pool[j], writes entry p mod 64 of the grant ring, where p is the position
-of slot t (section 4.1), with input i for output j,
+Slot t of frame f starts from diagonal s(f, t) = (f + t) mod PORTS and goes up
+modulo PORTS, and every pair of the diagonal that is requested and whose input
+and output are both still unmatched is granted. Each grant increments
+grant[i][j], decrements pool[j], writes entry p mod 64 of the grant ring,
+where p is the position of slot t (section 4.1), with input i for output j,
 and is sent to input i in the header of the cell departing from port i in
 slot t - G. The state used for slot t + 1 includes every grant of slot t.
+
+A pair on the start diagonal of its slot is granted whenever it is requested,
+because no port is matched before that diagonal. The frame term moves the
+start diagonal of every slot by one in each frame, because a calendar repeats
+every frame and SLOTS is a multiple of PORTS. A pair (i, j) that is requested
+in slot t of PORTS consecutive frames is therefore granted in at least one of
+them, and a pair requested in every data slot of 2 x PORTS consecutive slots
+is granted in one of them.
 
 Each input i keeps a refresh pointer r(i), which ``rst_n`` sets to 0 and
 BE_RESET leaves alone. A cell departing from port i in slot d = t - G without
