@@ -72,7 +72,9 @@ irq            out    1                     Interrupt, active high, level
 ============== ====== ===================== =================================
 
 Every input is sampled on the rising edge of ``clk`` and every output is
-driven from a register. ``tx_data`` is zero in a cycle with ``tx_valid`` low.
+driven from a register, with ``pready`` and ``pslverr`` also forced low in every
+cycle in which ``rst_n`` is low. ``tx_data`` is zero in a cycle with
+``tx_valid`` low.
 
 3 Cell Format
 =============
@@ -256,7 +258,8 @@ the following hold, and dropped and counted as a drop otherwise:
 A cell whose eight beats do not come in consecutive cycles is dropped when the
 gap is seen and its tag is cleared. The beats after the gap continue to be
 counted for delineation. A cell is counted as a drop at most once, and a gap
-is counted only in a cell that had been written to its entry.
+is counted only in a cell that had been written to its entry, at any beat from
+beat 1 on.
 
 6 Calendar and Switchover
 =========================
@@ -297,9 +300,11 @@ Software loads the shadow, marks it valid, writes SWITCH_FRAME = F and arms.
 The switch takes place only at the boundary from frame F to frame F + 1.
 
 The scheduler position in a cycle is the timer position plus G + 3 slots,
-which is the row that the credit scheduler reads in that slot. An arm is
-decided in the first cycle of its APB access phase. It is accepted when all
-of the following hold, and refused with PSLVERR otherwise:
+which is the row that the credit scheduler reads in that slot. A write of
+SWITCH_FRAME or SWITCH_CTRL is decided in the first cycle of its APB access
+phase and takes effect in the next cycle, before the access completes, so an
+accepted arm cannot miss a commit cycle inside its own access. An arm is
+accepted when all of the following hold, and refused with PSLVERR otherwise:
 
 * the shadow is marked valid,
 * the schedule engine is idle,
@@ -320,8 +325,8 @@ shadow, marked not valid and open for writes, and SWITCH_DONE is set. A frame
 is never switched inside.
 
 ARMED reads 1 from an accepted arm to the commit, and DRAINING from the commit
-to the swap. A disarm is accepted only while ARMED is 1. In the commit cycle
-the commit takes precedence and a disarm is refused.
+to the swap. A disarm is accepted only while ARMED is 1. A disarm decided in
+the commit cycle is refused, because the commit takes precedence.
 
 6.4 Shadow valid
 ----------------
@@ -395,16 +400,19 @@ permutations and spreads them into the shadow calendar. The algorithm and the
 order of every step are fixed in the Schedule Engine Algorithm document, so
 the result matches the reference model bit for bit.
 
-ENGINE_STATUS.BUSY covers the engine, its permutation FIFO and the spreader,
-and falls after the last shadow write. Then SHADOW_VALID is set,
-ENGINE_CYCLES (cycles from the start to the last write) and PERM_COUNT are
-latched and ENGINE_DONE is raised. A demand whose row or column sums over
-1,008 stops the engine with DEMAND_ERROR and the offending line in
-ERROR_INDEX, and leaves both banks as they were. An abort stops the engine and
-the spreader, empties the permutation FIFO, leaves the shadow not valid, and
-BUSY falls once the spreader has stopped. An abort in the cycle of the last shadow write wins, so the run
-does not complete. An internal error stops the engine and the spreader in the
-same way, and the shadow is then partly written and not valid.
+START clears DONE, DEMAND_ERROR, INTERNAL_ERROR and ERROR_INDEX, and each of
+them is then set only by the outcome of that run. ENGINE_STATUS.BUSY covers the
+engine, its permutation FIFO and the spreader, and falls after the last shadow
+write. Then SHADOW_VALID is set, ENGINE_CYCLES (cycles from the start to the
+last write) and PERM_COUNT are latched and ENGINE_DONE is raised. A demand
+whose row or column sums over 1,008 stops the engine with DEMAND_ERROR and the
+offending line in ERROR_INDEX, and leaves both banks as they were. An abort
+stops the engine and the spreader, empties the permutation FIFO, leaves the
+shadow not valid and those four fields clear, and BUSY falls once the
+spreader has stopped. An abort in the cycle of the last shadow write wins, so
+the run does not complete. An internal error stops the engine and the spreader
+in the same way, and the shadow is then partly written and not valid. An abort
+that follows an internal error does not hide it.
 
 DEMAND reads and writes are refused while the engine is busy. The demand
 entries are not reset, so software writes every entry before a start. A
@@ -448,12 +456,14 @@ it re-requests its queued cells.
 9.2 Grants
 ----------
 
-During timer slot t - G - 2 the credit scheduler processes slot t. An input
-or output is free in slot t when row t of the bank active in slot t does not
-reserve it, the slot is not a control slot, and the port is schedulable. A
-slot with no active calendar, which is every slot before the first
-switchover, reserves no port. A port is schedulable when CTRL.ENABLE, RX_EN
-and TX_EN are set and PORT_RESET is clear, because a grant leaves on the
+During timer slot t - G - 2 the credit scheduler processes slot t. After
+``rst_n`` the first slot processed is G + 3, whose row is the first taken
+(cycle 6 of timer slot 0), so the cells departing in slots 0 to 2 carry neither
+RV nor GR. An input or output is free in slot t when row t of the bank active
+in slot t does not reserve it, the slot is not a control slot, and the port is
+schedulable. A slot with no active calendar, which is every slot before the
+first switchover, reserves no port. A port is schedulable when CTRL.ENABLE,
+RX_EN and TX_EN are set and PORT_RESET is clear, because a grant leaves on the
 transmit side of its input and the credit returns on the receive side of its
 output. A pair (i, j) is requested when i and j are free, best effort is
 enabled, the pair has a baseline, the outstanding count of (i, j) is not zero
@@ -492,11 +502,11 @@ which holds the grants of slot t and every update used for slot t + 1.
 9.3 Grant lead
 --------------
 
-GRANT_LEAD (G) ranges from 2 to 57. A ring entry is written G + 2 slots
-before its slot and read by the crossbar four slots after it, so a 64-entry
-ring never holds two slots in one entry. A ring entry is cleared when the
-crossbar reads it. Writes of GRANT_LEAD are refused outside that range, while
-best effort is enabled, while RING_EMPTY is clear, and while a switch is
+GRANT_LEAD (G) ranges from 2 to 57. A ring entry is written G + 2 slots before
+its slot and read by the crossbar four slots after it, so a 64-entry ring never
+holds two slots in one entry. A ring entry is cleared when the crossbar reads
+it. Writes of GRANT_LEAD are refused when bits 5:0 lie outside that range,
+while best effort is enabled, while RING_EMPTY is clear, and while a switch is
 armed or draining. Clearing CTRL.BE_ENABLE stops new grants.
 
 STATUS.RING_EMPTY is clear from cycle c(t) + 2 up to and including cycle
@@ -562,13 +572,18 @@ The scheduler relies on both spacings.
 -----------------
 
 The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide
-and word aligned. A write must have all four strobes set. An access is refused
-with PSLVERR when its address is not mapped, when a write has partial
-strobes, or when a rule of this section refuses it. A refused write changes
-nothing. A refused read returns zero. Reads of write-only fields return zero,
-and writes to read-only registers are refused. An access completes within 16
-cycles of its access phase. A write takes effect in the cycle after it
-completes. No access completes while ``rst_n`` is low.
+and word aligned, and an address with bits 1:0 not zero is not mapped. A write
+must have all four strobes set. An access is refused with PSLVERR when its
+address is not mapped, when a write has partial strobes, or when a rule of
+this section refuses it. A refused write changes nothing. A refused read
+returns zero. Bits outside every field of a register are ignored on write and
+read as zero. Reads of write-only fields return zero, and writes to read-only
+registers are refused. An access completes within 16 cycles of its access
+phase. A write takes effect in the cycle after it completes, except a write of
+SWITCH_FRAME or SWITCH_CTRL, which takes effect before it completes (section
+6.3). A refusal whose condition changes during the access phase may go either
+way, except for these two registers. No access completes while ``rst_n`` is
+low.
 
 10.2 Register map
 -----------------
@@ -610,22 +625,28 @@ Address       Name              Access Fields
 2000 + 64p    COUNTER[p][c]     RO     32-bit counter c of port p, at + 4c
 ============= ================= ====== =============================================
 
-All RW fields reset to zero unless stated. Ports above PORTS - 1 are not
-mapped.
+All RW fields reset to zero unless stated. ACTIVE_BANK names the bank that is
+not the shadow, so it reads 1 after ``rst_n`` while ACTIVE_VALID is 0. Ports
+above PORTS - 1 are not mapped, and neither are DEMAND entries with i or j
+above PORTS - 1. At reduced sizes the CAL_DATA bytes of outputs above
+PORTS - 1 ignore writes and read zero, ROW is taken modulo SLOTS, and a
+request for an output above PORTS - 1 is ignored without a request error.
 
 10.3 Register rules
 -------------------
 
 CTRL.ENABLE gates every port. A receive port is active when ENABLE and RX_EN
 are set and PORT_RESET is clear, and a transmit port when ENABLE and TX_EN are
-set and PORT_RESET is clear.
+set and PORT_RESET is clear. A receive port that is not active is held as in
+a port reset (section 12).
 
 The calendar is reached through CAL_ACCESS and the eight CAL_DATA words. A
 write to CAL_ACCESS with WRITE set copies CAL_DATA into row ROW of the shadow.
 With WRITE clear it copies row ROW of the shadow (ACTIVE clear) or of the
-active bank (ACTIVE set) into CAL_DATA. The access completes when the RAM
-access is done. The refusals and their causes are listed in the following
-table.
+active bank (ACTIVE set) into CAL_DATA. A read of a control row returns
+undefined data, because control rows are never written and the RAM is not
+reset. The access completes when the RAM access is done. The refusals and
+their causes are listed in the following table.
 
 ===================== ==========================================================
 Write                 Refused when
@@ -637,7 +658,7 @@ SWITCH_FRAME          a switch is armed or draining
 SWITCH_CTRL.ARM       see section 6.3
 SWITCH_CTRL.DISARM    ARMED is clear, or in the commit cycle
 SWITCH_CTRL.COMMIT    a switch is armed or draining, or the engine is busy
-SWITCH_CTRL           more than one bit set, or none
+SWITCH_CTRL           more than one of bits 2:0 set, or none
 GRANT_LEAD            see section 9.3
 FRAME_LOAD            CTRL.ENABLE set, RING_EMPTY clear, or a switch is armed
                       or draining
@@ -663,7 +684,8 @@ Where two requests meet on one resource, the outcome is fixed as follows.
   slot may return the old or the new row.
 * An arm and the commit cycle: an arm decided in the commit cycle is refused,
   because its scheduler position has passed the boundary.
-* A read of the active bank in the swap cycle may return either bank.
+* A CAL_ACCESS read of either bank whose access meets the swap may return the
+  row of either bank.
 * A counter read and the flush of the same counter return the flushed value,
   so a counter never steps back or counts an event twice.
 * GRANT_LEAD against best effort and the switch: refused, as in section 9.3.
@@ -685,7 +707,7 @@ c   Name             Event
 0   RX_GOOD          Cell with a good header accepted in SYNC
 1   RX_CRC_ERROR     Bad header at an expected header beat in SYNC
 2   RX_DROP          Good cell dropped for type, window, duplicate or gap
-3   DELINEATION_LOSS Return from SYNC to HUNT
+3   DELINEATION_LOSS Seventh bad header in a row in SYNC (section 5.1)
 4   TX_DATA          Switched cell sent (TDM or best effort)
 5   TX_IDLE          Idle cell sent
 6   MISSING          Reserved output with no cell (this port as output)
@@ -744,8 +766,13 @@ the counters. RAM contents are not reset and nothing depends on them. While
 
 A port reset (PORT_RESET set) holds the receive path of the port in HUNT with
 its deskew tags cleared, and holds its ``tx_valid`` low from the next slot
-boundary. Beats presented to it are ignored. A cell of the port whose tag was
-read before the reset is still forwarded whole. Other ports see no change.
+boundary. The return to HUNT counts no delineation loss and raises no alarm.
+Beats presented to it are ignored. A header whose beat 0 was at the pins in
+the cycle before the reset took effect is still checked and counted (RX_GOOD,
+RX_CRC_ERROR, DELINEATION_LOSS, and RX_DROP for type, window or duplicate),
+but its cell is not stored. A tag read in the first cycle of the reset finds
+no cell. A cell of the port whose tag was read before the reset is still
+forwarded whole. Other ports see no change.
 The port is excluded from best-effort scheduling while the reset is held.
 
 A best-effort reset (BE_RESET written 1) of port p that takes effect in cycle
