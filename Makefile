@@ -377,12 +377,22 @@ $(PNR_OUT)/%/unit.v: $(RTL_FILES) syn/pnr/unit.tcl
 # A block passes with every net routed, no router DRC violation and no
 # negative setup or hold slack at either corner. The flow resumes from its
 # last finished step, so the run time is summed over the logs of the steps.
-$(PNR_OUT)/%/result.txt: $(PNR_OUT)/%/unit.v syn/pnr/config.mk syn/pnr/pnr.sdc syn/pnr/report.tcl
+# The flow's run target succeeds even when the report step stops, so the
+# result is put together in result.tmp and checked with table.awk. A complete
+# passing result becomes result.txt, a complete failing one failed.txt, and
+# one with a field missing or unreadable neither.
+$(PNR_OUT)/%/result.txt: $(PNR_OUT)/%/unit.v syn/pnr/config.mk syn/pnr/pnr.sdc syn/pnr/report.tcl \
+    syn/pnr/table.awk
+	rm -f $@ $(@D)/failed.txt $(@D)/report.txt $(@D)/result.tmp
 	$(call pnr_flow,$*) finish > $(@D)/flow.log 2>&1
 	$(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl > $(@D)/report.log 2>&1
-	printf "%-12s %d\n" ports $(call pnr_ports,$*) >> $@
+	cat $(@D)/report.txt > $(@D)/result.tmp
+	printf "%-12s %d\n" ports $(call pnr_ports,$*) >> $(@D)/result.tmp
 	$(PYTHON) $(FLOW_HOME)/util/genElapsedTime.py -d $(@D)/logs/asap7/$*/base 2> /dev/null | \
-	  awk '$$1 == "Total" { printf "%-12s %d\n", "minutes", ($$2 + 59) / 60 }' >> $@
-	awk '$$1 == "routed" && $$2 != "yes" { bad = 1 } $$1 == "drc" && $$2 != 0 { bad = 1 } \
-	     $$1 ~ /\.(max|min)$$/ && $$2 < 0 { bad = 1 } END { exit bad }' $@ || \
-	  { cat $@; mv $@ $(@D)/failed.txt; exit 1; }
+	  awk '$$1 == "Total" { printf "%-12s %d\n", "minutes", ($$2 + 59) / 60 }' >> $(@D)/result.tmp
+	@awk -f syn/pnr/table.awk $(@D)/result.tmp > /dev/null; status=$$?; \
+	case $$status in \
+	  0) mv $(@D)/result.tmp $@ ;; \
+	  1) cat $(@D)/result.tmp; mv $(@D)/result.tmp $(@D)/failed.txt; exit 1 ;; \
+	  *) cat $(@D)/result.tmp; echo "$* result incomplete, kept in $(@D)/result.tmp"; exit 1 ;; \
+	esac

@@ -32,7 +32,10 @@ foreach inst [$block getInsts] {
   }
 }
 
-set result [open $::env(WORK_HOME)/result.txt w]
+# The flow's run target passes even when this script stops, so the lines go
+# to a temporary file that is renamed only once the last one is written.
+set path   $::env(WORK_HOME)/report.txt
+set result [open $path.tmp w]
 puts $result [format "%-12s %s" unit $::env(DESIGN_NAME)]
 puts $result [format "%-12s %d" cells $cells]
 puts $result [format "%-12s %d" macros $macros]
@@ -40,9 +43,15 @@ puts $result [format "%-12s %s" routed [expr {[design_is_routed -verbose] ? "yes
 puts $result [format "%-12s %d" drc $violations]
 
 # Slack per corner
+# A corner without a constrained path reports infinite slack, which is no result.
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
-    puts $result [format "%-12s %.1f" "$corner.$check" [sta::worst_slack -$check -scene $corner]]
+    set slack [sta::worst_slack -$check -scene $corner]
+    if { abs($slack) >= 1e29 } {
+      error "no $check path at corner $corner"
+    }
+    puts $result [format "%-12s %.1f" "$corner.$check" $slack]
   }
 }
 close $result
+file rename -force $path.tmp $path

@@ -245,6 +245,17 @@ the rows beside it are wide enough for tap cells, and the receive port and
 the calendar store are floorplanned at 10 % and 30 % core utilization
 instead of 40 % to make room for the halos.
 
+The result of a block is kept only when it is complete. The report step
+writes its lines to a temporary file and renames it once the last one is
+written, and `make pnr` adds the port count and the run time in a temporary
+file of its own. `syn/pnr/table.awk` then requires every field (unit, cells, macros,
+routing, DRC violations, setup and hold slack at both corners, ports and run
+time) with a readable value, and a row with a field missing or unreadable
+does not pass. A complete passing result becomes `result.txt` and a complete
+failing one `failed.txt`, while an incomplete one becomes neither and its
+block is listed as not finished. Every block without `result.txt` fails
+`make pnr` and is taken up again by the next run.
+
 The results of `make pnr` are listed in the following table. A block passes
 with every net routed, no violation left by the detailed router and no
 negative setup or hold slack at either corner. `make pnr` prints these rows
