@@ -320,8 +320,9 @@ ci:
 # ============================================================================
 # Synthesis
 # ============================================================================
-# Full-size synthesis onto ASAP7 at the slow corner, then worst paths at
-# 400 MHz. SYNTH_PORTS=8 gives the size that decides the layout cut.
+# Full-size synthesis onto ASAP7 at the slow corner, then the worst setup
+# and hold paths at 400 MHz. SYNTH_PORTS=8 gives the size that decides the
+# layout cut.
 
 SYNTH_PORTS ?= 32
 SYNTH_OUT   := $(BUILD)/synth_$(SYNTH_PORTS)
@@ -336,6 +337,7 @@ synth:
 	  $(YOSYS) -q -l $(SYNTH_OUT)/yosys.log -c syn/synth.tcl
 	LIB_DIR=$(SYNTH_OUT)/lib OUT=$(SYNTH_OUT) sta -no_splash -exit syn/sta.tcl > $(SYNTH_OUT)/sta.log
 	grep -A3 "Chip area\|Number of cells" $(SYNTH_OUT)/stat.txt | head -20
+	sed -n '/^Worst/,/^$$/p' $(SYNTH_OUT)/timing.txt
 	grep -E "^wns|^tns" $(SYNTH_OUT)/timing.txt
 
 # ============================================================================

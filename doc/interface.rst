@@ -73,6 +73,8 @@ irq            out    1                     Interrupt, active high, level
 
 Every input is sampled on the rising edge of ``clk`` and every output is
 driven from a register. ``tx_data`` is zero in a cycle with ``tx_valid`` low.
+Every input and output, ``rst_n`` included, is given a maximum of 750 ps and a
+minimum of 0 ps of external delay relative to the rising edge of ``clk``.
 
 3 Cell Format
 =============

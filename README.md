@@ -144,13 +144,13 @@ minutes.
 The ten worst setup paths of the eight-port element (`make synth
 SYNTH_PORTS=8`) are listed in the following table. They were taken at
 400 MHz, slow corner, before placement, with no wire load and an ideal clock.
-Inputs carry 750 ps of external delay, and `rst_n` is not timed because it
-is buffered only at placement. One flop of the calendar store (bit 7 of the
-commit position) is left untimed at both sizes, because synthesis reduced its
-input to `rst_n`.
+Every input and output of the element, `rst_n` included, carries a maximum
+external delay of 750 ps (30 % of the period) and a minimum of 0 ps, with no
+exception. The reset net is buffered only at placement, so it is ideal here.
 
 | Slack (ps) | Start | End |
 |---|---|---|
+| +841.4 | `rst_n` | `pslverr` |
 | +898.9 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[96]` |
 | +898.9 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[105]` |
 | +899.1 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[102]` |
@@ -160,11 +160,12 @@ input to `rst_n`.
 | +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[99]` |
 | +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[103]` |
 | +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[100]` |
-| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[104]` |
 
 The ten worst setup paths of the full-size element (`make synth`) are
 listed in the following table. Every one of them ends in the credit pool of
-the credit scheduler, and no datapath unit appears among them.
+the credit scheduler, and no datapath unit appears among them. They were
+taken with `rst_n` left out of the timing, and the full-size run has not been
+repeated with the constraints above.
 
 | Slack (ps) | Start | End |
 |---|---|---|
