@@ -144,13 +144,13 @@ minutes.
 The ten worst setup paths of the eight-port element (`make synth
 SYNTH_PORTS=8`) are listed in the following table. They were taken at
 400 MHz, slow corner, before placement, with no wire load and an ideal clock.
-Inputs carry 750 ps of external delay, and `rst_n` is not timed because it
-is buffered only at placement. One flop of the calendar store (bit 7 of the
-commit position) is left untimed at both sizes, because synthesis reduced its
-input to `rst_n`.
+Every input and output of the element, `rst_n` included, carries a maximum
+external delay of 750 ps (30 % of the period) and a minimum of 0 ps, with no
+exception. The reset net is buffered only at placement, so it is ideal here.
 
 | Slack (ps) | Start | End |
 |---|---|---|
+| +841.4 | `rst_n` | `pslverr` |
 | +898.9 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[96]` |
 | +898.9 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[105]` |
 | +899.1 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[102]` |
@@ -160,11 +160,12 @@ input to `rst_n`.
 | +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[99]` |
 | +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[103]` |
 | +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[100]` |
-| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[104]` |
 
 The ten worst setup paths of the full-size element (`make synth`) are
 listed in the following table. Every one of them ends in the credit pool of
-the credit scheduler, and no datapath unit appears among them.
+the credit scheduler, and no datapath unit appears among them. They were
+taken with `rst_n` left out of the timing, and the full-size run has not been
+repeated with the constraints above.
 
 | Slack (ps) | Start | End |
 |---|---|---|
@@ -244,6 +245,17 @@ ODB-1200 on that cell's second output. Every macro keeps a 14 um halo, so
 the rows beside it are wide enough for tap cells, and the receive port and
 the calendar store are floorplanned at 10 % and 30 % core utilization
 instead of 40 % to make room for the halos.
+
+The result of a block is kept only when it is complete. The report step
+writes its lines to a temporary file and renames it once the last one is
+written, and `make pnr` adds the port count and the run time in a temporary
+file of its own. `syn/pnr/table.awk` then requires every field (unit, cells, macros,
+routing, DRC violations, setup and hold slack at both corners, ports and run
+time) with a readable value, and a row with a field missing or unreadable
+does not pass. A complete passing result becomes `result.txt` and a complete
+failing one `failed.txt`, while an incomplete one becomes neither and its
+block is listed as not finished. Every block without `result.txt` fails
+`make pnr` and is taken up again by the next run.
 
 The results of `make pnr` are listed in the following table. A block passes
 with every net routed, no violation left by the detailed router and no
