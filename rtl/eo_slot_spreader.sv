@@ -72,15 +72,17 @@ module eo_slot_spreader #(
   cal_entry_t [ PORTS-1:0] entry_q;
 
   // A flush drops only a row the store has taken, because the write
-  // handshake must not withdraw a row that is waiting for ready.
+  // handshake must not withdraw a row that is waiting for ready. Such a row is
+  // still written, but final_q is dropped at once, so it never counts as the
+  // completion of the flushed run.
   always_ff @(posedge clk) begin
-    if (!rst_n || (perm.flush && load)) begin
-      valid_q <= 1'b0;
-      final_q <= 1'b0;
-    end else if (load) begin
-      valid_q <= perm.valid;
-      final_q <= perm.valid && index_q == SLOT_W'(CAPACITY - 1);
-    end
+    if (!rst_n || (perm.flush && load)) valid_q <= 1'b0;
+    else if (load) valid_q <= perm.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || perm.flush) final_q <= 1'b0;
+    else if (load) final_q <= perm.valid && index_q == SLOT_W'(CAPACITY - 1);
   end
 
   always_ff @(posedge clk) begin
@@ -98,6 +100,6 @@ module eo_slot_spreader #(
   assign calendar.entry = entry_q;
 
   assign perm.idle      = !valid_q;
-  assign perm.finished  = valid_q && calendar.ready && final_q;
+  assign perm.finished  = valid_q && calendar.ready && final_q && !perm.flush;
 
 endmodule
