@@ -92,6 +92,9 @@ module eo_slot_spreader_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       finished |-> all_data_rows && index == SLOT_W'(CAPACITY));
 
+  a_finished_unflushed :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !finished);
+
 `endif
 
 endmodule
