@@ -363,6 +363,11 @@ The weights add up to C, so every data row is written exactly once per run.
 Control rows (slot mod 64 equal to 0) are never written by the spreader, and
 the calendar store masks them to unreserved when it reads them.
 
+A START or an abort flushes the spreader, which clears n and takes no further
+permutation. A row already presented to the calendar store when the flush
+comes is still written, because a write must not be withdrawn while it waits
+for its bank, but that row never counts as the end of the run.
+
 7 Reference Vectors
 ===================
 

@@ -756,6 +756,8 @@ Shadow writes     Every data row written exactly once with the row of the
 Shadow read-back  Every data row equal to the calendar file bit for bit
 Status            DONE, DEMAND_ERROR, INTERNAL_ERROR and ERROR_INDEX as in
                   the summary file, with exactly one event of that kind
+Finish pulse      Exactly one from the spreader at the permutation port of
+                  the engine in a completed run, none in a failed run
 PERM_COUNT        Equal to the summary after a completed run, unchanged from
                   the last completed run after a demand error
 ENGINE_CYCLES     Within 2 cycles of the count from the start to the last
@@ -787,10 +789,24 @@ records which of the two happened. The switch is then disarmed.
 With aborts, a completed run gives the cycles of the first and the last
 shadow write. Aborts then follow at seeded points, every second one before
 the first write and the others between the first write and four cycles
-before the last. After each abort busy must fall within 100,000 cycles, no
-row may be written twice, no write may follow the fall of busy, and neither
-a done event nor SHADOW_VALID may appear. A completed run then restarts from
-the same demand and is checked in full.
+before the last. After each abort busy must fall within 100,000 cycles. No
+row may be written twice, no write may follow the fall of busy, neither a done
+event nor SHADOW_VALID may appear, and the spreader must not raise its finish
+pulse after the abort. A completed run then restarts from the same demand and
+is checked in full.
+
+The abort sweep runs on the 4 x 4 demand with rows 1 2 7 1, 2 3 3 3, 3 3 1 3
+and 2 5 1 4. Every START falls in cycle 3 of a slot, so every run meets the
+same bank schedule and a completed run always ends its last shadow write in
+the same cycle. A completed run gives that cycle, and the run is then
+repeated with an abort in every cycle from 10 before to 1 after it. Each of
+these runs is followed by a completed run that is checked in full and must end
+in the same cycle. An abort up to and including the cycle of the last write
+must win. DONE, DEMAND_ERROR and INTERNAL_ERROR must then be clear,
+SHADOW_VALID low, ENGINE_CYCLES and PERM_COUNT unchanged and no row written
+twice, and neither a status event nor a finish pulse may follow the abort. An
+abort one cycle after the last write finds the unit idle, so that run must be
+complete.
 
 9.4 Runs
 --------
@@ -813,6 +829,7 @@ Run                    Size    Vectors                     Options
 ``proof_seed1`` to 4   proof   Random full demand          Arm probe, 2 aborts
 ``proof_row_over``     proof   Row 2 sums to 15            After ``proof_seed1``
 ``proof_column_over``  proof   Column 3 sums to 15         After ``proof_seed2``
+``proof_late_abort``   proof   Directed 4 x 4 demand       Abort sweep
 ====================== ======= =========================== =======================
 
 Four more runs plant one fault in a copy of good vectors

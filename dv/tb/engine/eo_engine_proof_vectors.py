@@ -28,6 +28,8 @@ def directed(name):
         demand[2, :] = line
     elif name == "column_over":
         demand[:, 3] = line
+    elif name == "late_abort":
+        demand[:, :] = [[1, 2, 7, 1], [2, 3, 3, 3], [3, 3, 1, 3], [2, 5, 1, 4]]
     else:
         raise KeyError(name)
     return demand
@@ -66,7 +68,7 @@ def main(argv=None):
                     "slot every 8, in the production file layout.")
     source = parser.add_mutually_exclusive_group(required=True)
     source.add_argument("--seed", type=int, help="random full demand of this seed")
-    source.add_argument("--case", choices=("row_over", "column_over"), help="directed demand")
+    source.add_argument("--case", choices=("row_over", "column_over", "late_abort"), help="directed demand")
     parser.add_argument("--out", required=True, help="output prefix")
     args = parser.parse_args(argv)
 

@@ -21,6 +21,8 @@ module eo_engine_tb #(
   localparam int     IDLE_CHECK     = 256;
   localparam int     ERROR_PRINTS   = 20;
   localparam int     SWITCH_AHEAD   = 1000;
+  localparam int     SWEEP_BEFORE   = 10;
+  localparam int     SWEEP_AFTER    = 1;
 
   // ==========================================================================
   // Clock, reset and buses
@@ -138,6 +140,9 @@ module eo_engine_tb #(
   int unsigned               done_events;
   int unsigned               demand_error_events;
   int unsigned               internal_error_events;
+  int unsigned               finish_pulses;
+  int unsigned               finishes_after_abort;
+  bit                        abort_taken;
 
   task automatic clear_run_record();
     run_ended             = 0;
@@ -150,6 +155,9 @@ module eo_engine_tb #(
     done_events           = 0;
     demand_error_events   = 0;
     internal_error_events = 0;
+    finish_pulses         = 0;
+    finishes_after_abort  = 0;
+    abort_taken           = 0;
     foreach (write_count[row]) write_count[row] = 0;
   endtask
 
@@ -196,13 +204,22 @@ module eo_engine_tb #(
       demand_error_events   += int'(engine_bus.demand_error_event);
       internal_error_events += int'(engine_bus.internal_error_event);
 
+      // Completion pulse of the spreader as the engine sees it
+      if (u_unit.engine_perm.finished) begin
+        finish_pulses++;
+        if (abort_taken) finishes_after_abort++;
+      end
+
       // Start and abort, taken at this edge
       if (engine_bus.start) begin
         clear_run_record();
         run_open    = 1;
         start_cycle = cycle;
       end
-      if (engine_bus.abort) abort_cycle = cycle;
+      if (engine_bus.abort) begin
+        abort_cycle = cycle;
+        abort_taken = 1;
+      end
     end
   end
 
@@ -290,7 +307,14 @@ module eo_engine_tb #(
     refused = ctrl_error_seen;
   endtask
 
+  // With +start_cycle=N, START is held back to cycle N of a slot, so every run
+  // meets the same bank schedule and its writes fall in the same cycles.
+  int start_slot_cycle = -1;
+
   task automatic pulse_start();
+    if (start_slot_cycle >= 0) begin
+      while (int'(timer_bus.cycle) != start_slot_cycle) @(negedge clk);
+    end
     engine_bus.start = 1'b1;
     @(negedge clk);
     engine_bus.start = 1'b0;
@@ -660,6 +684,7 @@ module eo_engine_tb #(
         fail("more than 994 permutations");
       end
       if (measured > CYCLE_LIMIT || reported > CYCLE_LIMIT) fail("run over 4,000,000 cycles");
+      if (finish_pulses != 1) fail($sformatf("%0d spreader finish pulses in a run", finish_pulses));
       last_perm_count = engine_bus.perm_count;
       last_cycles     = engine_bus.cycles;
       check_writes(vectors);
@@ -670,6 +695,7 @@ module eo_engine_tb #(
       $display("run %s: %s, error_index %0d, busy falls %0d", vectors.prefix,
                vectors.status_name(), engine_bus.error_index, busy_fall_cycle - start_cycle);
       if (write_total != 0) fail($sformatf("%0d shadow writes in a failed run", write_total));
+      if (finish_pulses != 0) fail("spreader finish pulse in a failed run");
       if (engine_bus.perm_count !== last_perm_count || engine_bus.cycles !== last_cycles) begin
         fail($sformatf("perm_count %0d and cycles %0d differ from the last run (%0d, %0d)",
                        engine_bus.perm_count, engine_bus.cycles, last_perm_count,
@@ -697,8 +723,54 @@ module eo_engine_tb #(
              busy_fall_cycle - abort_cycle, write_total);
     if (abort_cycle != start_cycle + longint'(offset)) fail("abort not taken at the planned cycle");
     if (done_events != 0) fail("done_event after abort");
+    if (finishes_after_abort != 0) fail("spreader finish pulse after abort");
     if (cal_bus.shadow_valid) fail("shadow valid after abort");
     if (busy_returns != 0) fail("busy rose again after abort");
+    for (int row = 0; row < SLOTS; row++) begin
+      if (write_count[row] > 1) fail($sformatf("row %0d written %0d times before abort", row,
+                                              write_count[row]));
+    end
+  endtask
+
+  // Abort offset cycles after the start, where completion is the offset of the
+  // last write of the same run without an abort. An abort in that cycle still
+  // wins. One cycle later the unit is idle, the abort has no effect and the
+  // run must be complete.
+  task automatic swept_run(engine_vectors vectors, int offset, int completion);
+    bit timed_out;
+    bit complete = offset > completion;
+    pulse_start();
+    repeat (offset - 1) @(negedge clk);
+    pulse_abort();
+    wait_run_end(longint'(offset) + ABORT_WATCHDOG, timed_out);
+    if (timed_out) begin
+      fail($sformatf("busy still high %0d cycles after abort", ABORT_WATCHDOG));
+      finish_test();
+    end
+    repeat (IDLE_CHECK) @(negedge clk);
+    $display("sweep: abort at %0d, last write at %0d: %0d rows written, %0d finish pulses, done %b",
+             offset, completion, write_total, finish_pulses, engine_bus.done);
+    if (abort_cycle != start_cycle + longint'(offset)) fail("abort not taken at the planned cycle");
+    if (finishes_after_abort != 0) fail("spreader finish pulse after abort");
+    if (busy_returns != 0) fail("busy rose again after abort");
+
+    if (complete) begin
+      check_status(vectors, 1);
+      check_writes(vectors);
+      return;
+    end
+
+    if (engine_bus.done !== 1'b0 || engine_bus.demand_error !== 1'b0 ||
+        engine_bus.internal_error !== 1'b0) begin
+      fail($sformatf("status done %b demand_error %b internal_error %b after abort",
+                     engine_bus.done, engine_bus.demand_error, engine_bus.internal_error));
+    end
+    if (done_events != 0 || internal_error_events != 0) fail("status event after abort");
+    if (cal_bus.shadow_valid) fail("shadow valid after abort");
+    if (engine_bus.perm_count !== last_perm_count || engine_bus.cycles !== last_cycles) begin
+      fail($sformatf("perm_count %0d and cycles %0d changed by an aborted run",
+                     engine_bus.perm_count, engine_bus.cycles));
+    end
     for (int row = 0; row < SLOTS; row++) begin
       if (write_count[row] > 1) fail($sformatf("row %0d written %0d times before abort", row,
                                               write_count[row]));
@@ -729,11 +801,15 @@ module eo_engine_tb #(
     int    first_write;
     int    last_write;
     int    spread_span;
+    int    completion;
+    bit    abort_sweep;
 
     aborts = 0;
     void'($value$plusargs("name=%s", test_name));
-    arm_probe = $test$plusargs("arm_probe");
-    spacing   = $test$plusargs("spacing");
+    arm_probe   = $test$plusargs("arm_probe");
+    spacing     = $test$plusargs("spacing");
+    abort_sweep = $test$plusargs("abort_sweep");
+    void'($value$plusargs("start_cycle=%d", start_slot_cycle));
     void'($value$plusargs("aborts=%d", aborts));
     void'($value$plusargs("abort_seed=%d", random_state));
     if (random_state == 0) random_state = 1;
@@ -776,6 +852,20 @@ module eo_engine_tb #(
         aborted_run(vectors, abort_offset);
       end
       engine_run(vectors, null, arm_probe);
+    end
+
+    // Aborts in every cycle around the last write, each followed by a full run
+    if (abort_sweep && vectors.status == STATUS_OK) begin
+      completion = int'(last_write_cycle - start_cycle);
+      for (int offset = completion - SWEEP_BEFORE; offset <= completion + SWEEP_AFTER;
+           offset++) begin
+        swept_run(vectors, offset, completion);
+        engine_run(vectors, null, 0);
+        if (int'(last_write_cycle - start_cycle) != completion) begin
+          fail($sformatf("last write at %0d after a restart, %0d in the first run",
+                         last_write_cycle - start_cycle, completion));
+        end
+      end
     end
 
     finish_test();
