@@ -796,9 +796,11 @@ pulse after the abort. A completed run then restarts from the same demand and
 is checked in full.
 
 The abort sweep runs on the 4 x 4 demand with rows 1 2 7 1, 2 3 3 3, 3 3 1 3
-and 2 5 1 4. Every START falls in cycle 3 of a slot, so every run meets the
-same bank schedule and a completed run always ends its last shadow write in
-the same cycle. A completed run gives that cycle, and the run is then
+and 2 5 1 4. In one run every START falls in cycle 3 of a slot and in the
+other in cycle 5, so every run meets the same bank schedule and a completed
+run always ends its last shadow write in the same cycle. With cycle 3 the
+last row is taken as soon as it is presented, and with cycle 5 it is still
+waiting for its bank when the flush clears the index. A completed run gives that cycle, and the run is then
 repeated with an abort in every cycle from 10 before to 1 after it. Each of
 these runs is followed by a completed run that is checked in full and must end
 in the same cycle. An abort up to and including the cycle of the last write
@@ -829,7 +831,8 @@ Run                    Size    Vectors                     Options
 ``proof_seed1`` to 4   proof   Random full demand          Arm probe, 2 aborts
 ``proof_row_over``     proof   Row 2 sums to 15            After ``proof_seed1``
 ``proof_column_over``  proof   Column 3 sums to 15         After ``proof_seed2``
-``proof_late_abort``   proof   Directed 4 x 4 demand       Abort sweep
+``proof_late_abort``   proof   Directed 4 x 4 demand       Abort sweep, START in cycle 3
+``proof_late_abort_5`` proof   Directed 4 x 4 demand       Abort sweep, START in cycle 5
 ====================== ======= =========================== =======================
 
 Four more runs plant one fault in a copy of good vectors

@@ -123,7 +123,7 @@ endef
 ENGINE_PROBE_PERM  := +arm_probe +aborts=6 +abort_seed=1
 ENGINE_PROBE_SEED  := +arm_probe +aborts=4 +abort_seed=3
 ENGINE_PROBE_PROOF  = +arm_probe +aborts=2 +abort_seed=$(seed)
-ENGINE_ABORT_SWEEP := +start_cycle=3 +abort_sweep
+ENGINE_ABORT_SWEEP := +abort_sweep
 
 $(foreach seed,$(ENGINE_SEEDS),$(eval $(call engine_case,seed$(seed),full,seed$(seed),,+spacing)))
 $(eval $(call engine_case,zero,full,case_zero,,))
@@ -136,7 +136,8 @@ $(foreach seed,$(ENGINE_PROOF_SEEDS),\
     $(eval $(call engine_case,proof_seed$(seed),proof,proof_seed$(seed),,$(ENGINE_PROBE_PROOF))))
 $(eval $(call engine_case,proof_row_over,proof,proof_case_row_over,proof_seed1,))
 $(eval $(call engine_case,proof_column_over,proof,proof_case_column_over,proof_seed2,))
-$(eval $(call engine_case,proof_late_abort,proof,proof_case_late_abort,,$(ENGINE_ABORT_SWEEP)))
+$(eval $(call engine_case,proof_late_abort,proof,proof_case_late_abort,,$(ENGINE_ABORT_SWEEP) +start_cycle=3))
+$(eval $(call engine_case,proof_late_abort_5,proof,proof_case_late_abort,,$(ENGINE_ABORT_SWEEP) +start_cycle=5))
 
 # Error lines that each planted fault must produce
 ENGINE_SEEN_RESERVED := shadow row 633 after
@@ -155,8 +156,8 @@ $(foreach seed,$(ENGINE_SPACING_SEEDS),\
 ENGINE_LOGS := $(addprefix $(ENGINE_RESULTS)/, \
     $(ENGINE_SEEDS:%=seed%.log) zero.log single_perm.log full_port.log row_over.log \
     column_over.log seed3_abort.log $(ENGINE_PROOF_SEEDS:%=proof_seed%.log) \
-    proof_row_over.log proof_column_over.log proof_late_abort.log fault_reserved_bit.log \
-    fault_select_bit.log fault_perm_count.log fault_error_index.log)
+    proof_row_over.log proof_column_over.log proof_late_abort.log proof_late_abort_5.log \
+    fault_reserved_bit.log fault_select_bit.log fault_perm_count.log fault_error_index.log)
 ENGINE_TARGET2_LOGS := $(ENGINE_SEEDS:%=$(ENGINE_RESULTS)/seed%.log)
 ENGINE_SPACING_LOGS := $(ENGINE_SPACING_SEEDS:%=$(ENGINE_RESULTS)/spacing/seed%.log)
 
