@@ -227,8 +227,11 @@ module eo_rx_port #(
   logic               beat_write;
   logic               gap;
 
+  // rx_active is left out of the gap, so a reset or disable that takes effect
+  // in the check cycle still counts it. writing_q already holds rx_active of
+  // the pin cycle, because it is cleared while the port is inactive.
   assign beat_write = writing_q && beat_valid && rx_active;
-  assign gap        = writing_q && rx_active && !rx_valid_q;
+  assign gap        = writing_q && !rx_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !rx_active) begin

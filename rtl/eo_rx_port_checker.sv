@@ -173,7 +173,8 @@ module eo_rx_port_checker #(
   logic                  gap;
   logic                  drop_seen_q;
 
-  assign gap = cell_open_q && rx_active && !rx_valid_q;
+  // cell_open_q holds rx_active of the pin cycle, as rx_valid_q does
+  assign gap = cell_open_q && !rx_valid_q;
 
   always_ff @(posedge clk) begin
     past_valid_q <= rst_n;
