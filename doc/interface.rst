@@ -735,6 +735,9 @@ TX_DATA, TX_IDLE                  Beat 0 at the transmit pins, T(d)          n
 MISSING                           T(d) of the departure slot d = t + 6       n - 5
 ================================= ========================================== ==========
 
+A receive event is counted when its port is active in cycle n, even when a
+port reset or a disable takes effect in cycle n + 1 or n + 2.
+
 The count cycles of UNUSED_GRANT and REQUEST_ERROR are not fixed yet.
 
 11.2 Interrupts
