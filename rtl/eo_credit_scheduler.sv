@@ -119,9 +119,12 @@ module eo_credit_scheduler #(
     end
   end
 
+  // The start diagonal moves on by one every frame. A calendar repeats every
+  // frame, so a start taken from the slot alone would block the same pairs
+  // in every frame.
   always_ff @(posedge clk) begin
     if (calendar.row_valid) begin
-      first_diagonal_q <= calendar.slot[INDEX_W-1:0];
+      first_diagonal_q <= calendar.frame[INDEX_W-1:0] + calendar.slot[INDEX_W-1:0];
       ring_index_q     <= RING_W'({calendar.frame, calendar.slot[ROW_ADDR_W-1:0]});
       lead_q           <= port_ctrl.grant_lead;
     end
