@@ -547,7 +547,7 @@ module eo_sched_tb #(
     bit output_used[PORTS];
     int output_port;
     int index;
-    int start_diagonal = info.slot % PORTS;
+    int start_diagonal = (info.frame + info.slot) % PORTS;
 
     shadow.take_slot(info);
     foreach (output_used[port]) output_used[port] = 0;
@@ -834,6 +834,7 @@ module eo_sched_tb #(
 
     info.slot_index     = now / 8 + lead + 3;
     info.take_cycle     = now;
+    info.frame          = int'(position / SLOTS);
     info.slot           = int'(position % SLOTS);
     info.position_index = int'(position % GRANT_RING_SLOTS);
     info.control        = info.slot % CONTROL == 0;
@@ -845,7 +846,7 @@ module eo_sched_tb #(
     for (int port = 0; port < PORTS; port++) info.schedulable[port] = rx_on[port] && tx_on[port];
 
     row_bus.row_valid = 1'b1;
-    row_bus.frame     = FRAME_W'(position / SLOTS);
+    row_bus.frame     = FRAME_W'(info.frame);
     row_bus.slot      = SLOT_W'(info.slot);
     row_bus.control   = info.control;
     row_bus.reserved  = info.control ? '0 : PORTS'(info.reserved);

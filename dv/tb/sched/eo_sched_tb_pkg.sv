@@ -93,6 +93,7 @@ package eo_sched_tb_pkg;
   typedef struct {
     longint      slot_index;
     longint      take_cycle;
+    int          frame;
     int          slot;
     int          position_index;
     bit          control;
@@ -358,12 +359,12 @@ package eo_sched_tb_pkg;
       end
     endfunction
 
-    // Wrapped wavefront from diagonal t mod PORTS
+    // Wrapped wavefront from diagonal (f + t) mod PORTS
     function void match(slot_context_t info);
       int diagonal;
       int output_port;
       for (int step = 0; step < ports; step++) begin
-        diagonal = (info.slot + step) % ports;
+        diagonal = (info.frame + info.slot + step) % ports;
         for (int input_port = 0; input_port < ports; input_port++) begin
           output_port = (input_port + diagonal) % ports;
           if (requested[pair(input_port, output_port)] && output_of_input[input_port] < 0 &&
