@@ -20,6 +20,7 @@ module eo_sched_tb #(
   localparam int     QUIET_CYCLES = 24;
   localparam int     INIT_SETTLE  = 16;
   localparam int     STARVE_LIMIT = 2 * PORTS;
+  localparam int     FRAME_LIMIT  = PORTS;
   localparam int     SYNC_SLOTS   = 6;
   localparam int     QUEUE_LIMIT  = 32767;
 
@@ -145,6 +146,7 @@ module eo_sched_tb #(
   bit  traffic_on       = 0;
   bit  headers_on       = 1;
   bit  backlog_all      = 0;
+  bit  backlog_pair[PORTS*PORTS];
 
   // Absent cells and transmit ports turned off in directed rounds
   longint absent_through = -1;
@@ -251,6 +253,11 @@ module eo_sched_tb #(
   longint           pair_requests[PORTS*PORTS];
   longint           longest_wait;
 
+  // Frames in a row in which a pair was requested in one slot and not granted
+  int               frame_wait[PORTS*PORTS*SLOTS];
+  int               frame_seen[PORTS*PORTS*SLOTS];
+  int               longest_frames;
+
   // Statistics
   longint           strobe_checks;
   longint           ring_checks;
@@ -329,6 +336,19 @@ module eo_sched_tb #(
         calendar_select[slot][port] = kind == 0 ? int'(rng.below(32)) : port;
         if (calendar[slot][port]) calendar_select[slot][port] = members.pop_front();
       end
+    end
+  endfunction
+
+  // Every row but row 1 reserves outputs 1, 2 and 3 from inputs 1, 2 and 0,
+  // so input 0 and outputs 1 and 2 are free together only in slot 1
+  function automatic void make_blocking_calendar();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      calendar[slot] = '0;
+      for (int port = 0; port < PORTS; port++) calendar_select[slot][port] = port;
+      calendar_select[slot][0] = 3;
+      if (slot == 1) continue;
+      calendar[slot][3:1]      = 3'b111;
+      calendar_select[slot][3] = 0;
     end
   endfunction
 
@@ -606,6 +626,26 @@ module eo_sched_tb #(
                              info.slot_index, input_port, output_port, STARVE_LIMIT));
           end
         end
+      end
+    end
+
+    // A pair requested in slot t of PORTS frames in a row is granted in one
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      for (output_port = 0; output_port < PORTS; output_port++) begin
+        index = pair(input_port, output_port) * SLOTS + info.slot;
+        if (unit_output[input_port] == output_port ||
+            !shadow.requested[pair(input_port, output_port)]) begin
+          frame_wait[index] = 0;
+          continue;
+        end
+        if (frame_wait[index] > 0 && info.frame == (frame_seen[index] + 1) % (1 << FRAME_W))
+          frame_wait[index]++;
+        else frame_wait[index] = 1;
+        frame_seen[index] = info.frame;
+        if (frame_wait[index] > longest_frames) longest_frames = frame_wait[index];
+        if (frame_wait[index] == FRAME_LIMIT)
+          fail($sformatf("slot %0d: pair (%0d, %0d) requested in slot %0d of %0d frames in a row without a grant",
+                         info.slot_index, input_port, output_port, info.slot, FRAME_LIMIT));
       end
     end
 
@@ -1023,7 +1063,7 @@ module eo_sched_tb #(
     end
     if (traffic_on) begin
       for (index = 0; index < PORTS * PORTS; index++) begin
-        if (backlog_all) begin
+        if (backlog_all || backlog_pair[index]) begin
           queued = (card_req[index] - card_known[index]) & COUNT_MASK;
           if (queued < 8 || queued >= HALF_RANGE) add_cells(index, 8);
         end else if (rng.chance(arrival_rate)) begin
@@ -1276,6 +1316,7 @@ module eo_sched_tb #(
       sent_tag[entry]      = -1;
     end
     foreach (starve_start[index]) starve_start[index] = -1;
+    foreach (frame_wait[index]) frame_wait[index] = 0;
     reference.reset();
     shadow.reset();
     last_take_valid = 0;
@@ -1571,7 +1612,7 @@ module eo_sched_tb #(
     wait_slots(slots / 8);
 
     // A free calendar from here on, because at the proof size a random one
-    // can leave pair (0, 3) free only in slots whose diagonal order blocks it
+    // can leave pair (0, 3) free in no slot at all
     make_calendar(0);
     add_cells(short_pair, 100);
     add_cells(long_pair, 40000);
@@ -1957,6 +1998,40 @@ module eo_sched_tb #(
     finish_run(60);
   endtask
 
+  // Line card 0 keeps cells for outputs 1 and 2, which are free together
+  // only in slot 1, and every other queue is empty. Both pairs must share
+  // slot 1 over the frames.
+  task automatic run_blocked_pair(int slots);
+    int     first_pair  = pair(0, 1);
+    int     second_pair = pair(0, 2);
+    int     frames;
+    longint first_grants;
+    longint second_grants;
+    random_timing = 0;
+    arrival_rate  = 0;
+    foreach (card_req[index]) card_req[index] = card_known[index];
+    backlog_pair[first_pair]  = 1;
+    backlog_pair[second_pair] = 1;
+    make_blocking_calendar();
+    configure(100, 100, GRANT_LEAD_RESET);
+    traffic_on    = 1;
+    wait_slots(SLOTS);
+    first_grants  = pair_grants[first_pair];
+    second_grants = pair_grants[second_pair];
+    frames        = slots / SLOTS;
+    wait_slots(frames * SLOTS);
+    first_grants  = pair_grants[first_pair] - first_grants;
+    second_grants = pair_grants[second_pair] - second_grants;
+    $display("blocked pair: pairs (0, 1) and (0, 2) got %0d and %0d grants in %0d frames",
+             first_grants, second_grants, frames);
+    if (second_grants < frames / FRAME_LIMIT || first_grants < frames / FRAME_LIMIT)
+      fail($sformatf("pairs (0, 1) and (0, 2) got %0d and %0d grants in %0d frames, %0d each expected at least",
+                     first_grants, second_grants, frames, frames / FRAME_LIMIT));
+    backlog_pair[first_pair]  = 0;
+    backlog_pair[second_pair] = 0;
+    finish_run(60);
+  endtask
+
   // One header with the given field, in the line card's own header cycle
   task automatic force_report(int port, int output_port, int unsigned value);
     forced_port   = port;
@@ -1984,8 +2059,8 @@ module eo_sched_tb #(
       if (low < 0 || pair_grants[index] < low) low = pair_grants[index];
       if (pair_grants[index] > high) high = pair_grants[index];
     end
-    $display("share %s: grants per pair %0d to %0d, longest wait %0d slots, bound %0d",
-             label, low, high, longest_wait, STARVE_LIMIT);
+    $display("share %s: grants per pair %0d to %0d, longest wait %0d slots, bound %0d, %0d frames in one slot, bound %0d",
+             label, low, high, longest_wait, STARVE_LIMIT, longest_frames, FRAME_LIMIT);
     if ($test$plusargs("pairs")) begin
       foreach (pair_grants[index])
         $display("pair %0d %0d: %0d grants in %0d requested slots", index / PORTS, index % PORTS,
@@ -2013,6 +2088,7 @@ module eo_sched_tb #(
     shadow    = new(PORTS);
     init_cards();
     foreach (pair_grants[index]) pair_grants[index] = 0;
+    foreach (backlog_pair[index]) backlog_pair[index] = 0;
 
     running    = 1;
 
@@ -2040,6 +2116,7 @@ module eo_sched_tb #(
       "ring_edge":  run_ring_edge(run_slots);
       "frame_load": run_frame_load(run_slots);
       "no_calendar": run_no_calendar(run_slots);
+      "blocked_pair": run_blocked_pair(run_slots);
       default:      fail($sformatf("unknown test %s", test_kind));
     endcase
 

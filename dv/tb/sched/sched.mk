@@ -43,6 +43,7 @@ SCHED_RUNS := \
     flight_1:full:flight:1:4000 \
     ring_edge_1:full:ring_edge:1:2400 \
     no_calendar_1:full:no_calendar:1:2000 \
+    blocked_pair_1:full:blocked_pair:1:36864 \
     proof_random_1:proof:random:1:20000 \
     proof_random_2:proof:random:2:20000 \
     proof_line_card_1:proof:line_card:1:8000 \
@@ -54,7 +55,8 @@ SCHED_RUNS := \
     proof_outage_1:proof:outage:1:45000 \
     proof_ring_edge_1:proof:ring_edge:1:4000 \
     proof_frame_load_1:proof:frame_load:1:8000 \
-    proof_no_calendar_1:proof:no_calendar:1:4000
+    proof_no_calendar_1:proof:no_calendar:1:4000 \
+    proof_blocked_pair_1:proof:blocked_pair:1:640
 
 sched_field = $(word $(2),$(subst :, ,$(1)))
 
