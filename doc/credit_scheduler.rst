@@ -24,7 +24,8 @@ eo_sched_ring             64-entry grant ring with occupancy bits
 
 Every step of a slot is timed from c(t), the cycle in which the calendar
 row arrives. A new row arrives every eight cycles, so up to two slots are in
-the pipeline at once.
+the pipeline at once. The row carries the frame f and slot t of the processed
+slot, which give both the ring index and the start diagonal.
 
 2 Slot Pipeline
 ===============
@@ -35,10 +36,10 @@ c(t) + n registers its result at the end of that cycle.
 ======== ===========================================================================
 Cycle    Step
 ======== ===========================================================================
-c + 0    Row, enables and GRANT_LEAD registered. Reserved inputs decoded from the
-         selects of reserved outputs
+c + 0    Row, enables, GRANT_LEAD and the start diagonal (f + t) mod PORTS
+         registered. Reserved inputs decoded from the selects of reserved outputs
 c + 1    Request matrix formed from the pair flags, free ports, pools and BE_ENABLE,
-         rotated by t mod PORTS and loaded into the arbiter
+         rotated by the start diagonal and loaded into the arbiter
 c + 2    Arbiter, diagonals 0 to PORTS/4 - 1
 c + 5    Arbiter, last quarter of the diagonals
 c + 6    Grants held for the rest of the slot, per-output grants decoded,

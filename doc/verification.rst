@@ -1262,7 +1262,8 @@ in this order:
 * the grants of the slot before, where a grant to an input reset in this window
   takes its credit and leaves the grant count alone, and a grant to an output
   whose pool a reset in this window emptied leaves the pool at zero,
-* the wrapped wavefront matching of slot t from diagonal t mod PORTS.
+* the wrapped wavefront matching of slot t of frame f from diagonal
+  (f + t) mod PORTS.
 
 A grant is in flight from its application up to T(t) + 43 when it is
 refunded there, and up to T(t) + 48 otherwise. Its end is recorded when the
@@ -1308,9 +1309,11 @@ Legal grants             Every grant of the unit is a requested pair of the
                          before its request count moves
 Matching                 At most one grant per input and per output. Maximal,
                          so no requested pair has both ports unmatched
-Round robin              Every requested pair on the start diagonal is granted
+Round robin              Every requested pair on the start diagonal
+                         (f + t) mod PORTS is granted
 Fairness bound           A pair requested in every data slot of 2 x PORTS
-                         consecutive slots is granted in one of them
+                         consecutive slots, or in slot t of PORTS consecutive
+                         frames, is granted in one of them
 Pools                    ``credit_pool`` never exceeds CREDIT_INIT, and equals
                          the model whenever the port has been quiet for 24
                          cycles
@@ -1335,10 +1338,15 @@ returned credit has reached the pool, because these leave the count
 unrelated to the pool.
 
 The fairness bound follows from the arbiter. Pair (i, j) lies on diagonal
-(j - i) mod PORTS, which is the start diagonal once in every PORTS slots. CONTROL
-is a multiple of 2 x PORTS in both builds, so at most one of two consecutive
-start slots of a diagonal is a control slot. The contention runs report the
-longest wait and the spread of grants per pair.
+(j - i) mod PORTS. The start diagonal goes up by one from slot to slot within
+a frame and by two into slot 0, which is a control slot. CONTROL is a
+multiple of 2 x PORTS in both builds, so 2 x PORTS consecutive slots hold at
+most one control slot, and their data slots start from every diagonal. The
+start diagonal of slot t goes up by one from frame to frame, and 2^16 is a
+multiple of PORTS, so it equals (j - i) mod PORTS in one of any PORTS
+consecutive frames. Every run reports the longest wait in slots, the longest
+run of frames in which a pair was requested in one slot without a grant, and
+the spread of grants per pair.
 
 11.4 Tolerances and stimulus rules
 ----------------------------------
@@ -1438,6 +1446,15 @@ Run                    Size   Slots  Stimulus
 ``no_calendar_1``      full   2,000  Every pair backlogged with no calendar for half
                                      the run, in which every pair must be granted,
                                      then a calendar
+``blocked_pair_1``     full   36,864 CREDIT_INIT 100, G = 16 and a calendar whose
+                                     data rows other than row 1 reserve output 1
+                                     from input 1, output 2 from input 2 and output
+                                     3 from input 0, so input 0 and outputs 1 and 2
+                                     are free together only in slot 1. Line card 0
+                                     keeps at least 8 cells for outputs 1 and 2 and
+                                     every other queue is empty. Pairs (0, 1) and
+                                     (0, 2) must each be granted at least once per
+                                     PORTS frames over 36 frames
 ``proof_outage_1``     proof  45,000 CREDIT_INIT 32,767 on output 1, whose link
                                      carries no header while its pool is granted
                                      down to zero. The line card then returns a
@@ -1448,10 +1465,10 @@ Run                    Size   Slots  Stimulus
 ``proof_frame_load_1`` proof  8,000  Six FRAME_LOADs of random frame numbers with
                                      every port disabled, each once ``ring_empty`` is
                                      set, so the ring index of every later slot moves
-``proof_*``            proof  4,000  The random (seeds 1 and 2), line card,
+``proof_*``            proof  640    The random (seeds 1 and 2), line card,
                        to            contention, best effort, reset, errors, flight,
-                       20,000        ring edge and no calendar stimulus at the proof
-                                     size
+                       20,000        ring edge, no calendar and blocked pair (40
+                                     frames) stimulus at the proof size
 ====================== ====== ====== =================================================
 
 The runs that cover the findings RC-1 to RC-5 of the Design Review are listed
