@@ -77,6 +77,17 @@ module eo_calendar_store_checker #(
   localparam position_t HALF_RANGE = position_t'(1) << (POSITION_W - 1);
 
   // ==========================================================================
+  // Reset edge
+  // ==========================================================================
+  // Low in the first cycle after reset. The disable condition covers only the
+  // cycles with rst_n low, and a reset may last one cycle, so every property
+  // that compares a cycle with the one before it is gated by this flag.
+
+  logic past_valid_q;
+
+  always_ff @(posedge clk) past_valid_q <= rst_n;
+
+  // ==========================================================================
   // Reference positions
   // ==========================================================================
 
@@ -123,7 +134,7 @@ module eo_calendar_store_checker #(
 
   assign commit_point       = armed && xbar_cycle && sched_position == boundary;
   assign swap_point         = draining && xbar_cycle && timer_position == swap_position;
-  assign bank_swapped       = active_bank_id != active_bank_id_q;
+  assign bank_swapped       = past_valid_q && active_bank_id != active_bank_id_q;
   assign op_arm             = ctrl_req && ctrl_op == CTRL_ARM;
   assign op_disarm          = ctrl_req && ctrl_op == CTRL_DISARM;
   assign op_commit_valid    = ctrl_req && ctrl_op == CTRL_COMMIT_VALID;
@@ -300,17 +311,24 @@ module eo_calendar_store_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(armed && draining));
 
   a_commit_position :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(draining) |-> $past(commit_point));
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $rose(
+      draining
+  ) |-> $past(
+      commit_point
+  ));
 
   a_commit_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_point |=> draining && !armed);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      commit_point
+  ) |-> draining && !armed);
 
   a_swap_position :
   assert property (@(posedge clk) disable iff (!rst_n) bank_swapped |-> $past(swap_point));
 
   a_swap_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      swap_point |=> bank_swapped && !draining && active_valid && !shadow_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      swap_point
+  ) |-> bank_swapped && !draining && active_valid && !shadow_valid);
 
   a_swap_read_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -320,45 +338,56 @@ module eo_calendar_store_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) switch_done == bank_swapped);
 
   a_active_valid_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) !$fell(active_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> !$fell(active_valid));
 
   a_shadow_valid_set :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(shadow_valid) |-> op_commit_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $rose(
+      shadow_valid
+  ) |-> op_commit_valid_q);
 
   a_shadow_valid_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_busy |=> !shadow_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      engine_busy
+  ) |-> !shadow_valid);
 
   // ==========================================================================
   // Control operations
   // ==========================================================================
 
   a_ctrl_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_req |=> ctrl_ack);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      ctrl_req
+  ) |-> ctrl_ack);
 
   a_ctrl_ack_only :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_ack |-> $past(ctrl_req));
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && ctrl_ack |-> $past(
+      ctrl_req
+  ));
 
   a_ctrl_error :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_ack |-> ctrl_error == ctrl_refuse_q);
 
   a_arm_state :
-  assert property (@(posedge clk) disable iff (!rst_n) op_arm && !armed |=> armed == arm_accept_q);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      op_arm && !armed
+  ) |-> armed == arm_accept_q);
 
   a_arm_missed :
   assert property (@(posedge clk) disable iff (!rst_n) switch_missed == arm_missed_q);
 
   a_disarm_state :
-  assert property (@(posedge clk) disable iff (!rst_n) op_disarm |=> !armed);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(op_disarm) |-> !armed);
 
   a_switch_frame_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      armed || draining |=> switch_frame == switch_frame_q);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      armed || draining
+  ) |-> switch_frame == switch_frame_q);
 
   // GRANT_LEAD is refused while armed or draining, and the arm window reads
   // the value of the cycle before the arm.
   a_grant_lead_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      armed || draining || op_arm |-> grant_lead == grant_lead_q);
+      past_valid_q && (armed || draining || op_arm) |-> grant_lead == grant_lead_q);
 
   // ==========================================================================
   // Row access
@@ -372,7 +401,9 @@ module eo_calendar_store_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) host_ack |-> host_req);
 
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) host_req && !host_ack |=> host_req);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      host_req && !host_ack
+  ) |-> host_req);
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -386,16 +417,18 @@ module eo_calendar_store_checker #(
       host_busy_q && host_refuse_q |-> host_access == '0);
 
   a_write_clears_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_req && !host_busy_q && host_write && !host_refuse_now |=> !shadow_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      host_req && !host_busy_q && host_write && !host_refuse_now
+  ) |-> !shadow_valid);
 
   // ==========================================================================
   // Spreader
   // ==========================================================================
 
   a_spread_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      spread_valid && !spread_ready |=> spread_valid && spread_row == spread_row_q);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      spread_valid && !spread_ready
+  ) |-> spread_valid && spread_row == spread_row_q);
 
   a_spread_data_row :
   assert property (@(posedge clk) disable iff (!rst_n)

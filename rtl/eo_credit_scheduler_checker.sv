@@ -67,6 +67,17 @@ module eo_credit_scheduler_checker #(
   localparam logic [CYCLE_W-1:0] STROBE_CYCLE = CYCLE_W'(CYCLES_PER_SLOT - 5);
 
   // ==========================================================================
+  // Reset edge
+  // ==========================================================================
+  // Low in the first cycle after reset. The disable condition covers only the
+  // cycles with rst_n low, and a reset may last one cycle, so every property
+  // that compares a cycle with the one before it is gated by this flag.
+
+  logic past_valid_q;
+
+  always_ff @(posedge clk) past_valid_q <= rst_n;
+
+  // ==========================================================================
   // Row seen by the matching
   // ==========================================================================
   // The free ports are rebuilt here from the row, so a grant is checked
@@ -216,8 +227,9 @@ module eo_credit_scheduler_checker #(
     else $error("input %0d granted without a free pair or credit", input_index);
 
     a_header_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        header_valid[input_index] |=> !header_valid[input_index])
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+        header_valid[input_index]
+    ) |-> !header_valid[input_index])
     else $error("port %0d headers in adjacent cycles", input_index);
   end
 
@@ -312,7 +324,7 @@ module eo_credit_scheduler_checker #(
   else $error("grant strobe outside cycle 3 of the slot");
 
   a_strobe_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) strobe |=> !strobe)
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(strobe) |-> !strobe)
   else $error("grant strobe held");
 
   a_grant_or_refresh :

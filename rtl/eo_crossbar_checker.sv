@@ -56,6 +56,17 @@ module eo_crossbar_checker #(
   localparam logic [CYCLE_W-1:0] EVENT_CYCLE = ARRIVE_CYCLE + 2'd2;
 
   // ==========================================================================
+  // Reset edge
+  // ==========================================================================
+  // Low in the first cycle after reset. The disable condition covers only the
+  // cycles with rst_n low, and a reset may last one cycle, so every property
+  // that compares a cycle with the one before it is gated by this flag.
+
+  logic past_valid_q;
+
+  always_ff @(posedge clk) past_valid_q <= rst_n;
+
+  // ==========================================================================
   // Settling after reset
   // ==========================================================================
   // Checks that look back across a slot wait until the whole pipeline holds
@@ -316,8 +327,9 @@ module eo_crossbar_checker #(
     else $error("output %0d refund without an unused grant", output_index);
 
     a_refund_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        refund[output_index] |=> !refund[output_index])
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+        refund[output_index]
+    ) |-> !refund[output_index])
     else $error("output %0d refund held for more than one cycle", output_index);
   end
 

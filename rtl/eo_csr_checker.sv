@@ -62,6 +62,17 @@ module eo_csr_checker #(
   localparam int PORT_SELECT_W = $clog2(PORTS);
 
   // ==========================================================================
+  // Reset edge
+  // ==========================================================================
+  // Low in the first cycle after reset. The disable condition covers only the
+  // cycles with rst_n low, and a reset may last one cycle, so every property
+  // that compares a cycle with the one before it is gated by this flag.
+
+  logic past_valid_q;
+
+  always_ff @(posedge clk) past_valid_q <= rst_n;
+
+  // ==========================================================================
   // APB protocol
   // ==========================================================================
 
@@ -98,12 +109,14 @@ module eo_csr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) first_access |-> setup_q);
 
   setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      psel && !penable |=> psel && penable && apb_fields == apb_fields_q);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      psel && !penable
+  ) |-> psel && penable && apb_fields == apb_fields_q);
 
   access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable && !pready |=> psel && penable && apb_fields == apb_fields_q);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      psel && penable && !pready
+  ) |-> psel && penable && apb_fields == apb_fields_q);
 
   ready_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,31 +165,37 @@ module eo_csr_checker #(
   end
 
   ctrl_ack_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> ctrl_ack == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> ctrl_ack == $past(
       ctrl_req
   ));
 
   ctrl_req_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_req |=> !ctrl_req);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      ctrl_req
+  ) |-> !ctrl_req);
 
   commit_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) commit_inflight && ctrl_ack |-> !ctrl_error);
 
   cal_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cal_req && !cal_ack |=> cal_req && cal_fields == cal_fields_q);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      cal_req && !cal_ack
+  ) |-> cal_req && cal_fields == cal_fields_q);
 
   cal_req_released :
-  assert property (@(posedge clk) disable iff (!rst_n) cal_req && cal_ack |=> !cal_req);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      cal_req && cal_ack
+  ) |-> !cal_req);
 
   demand_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      demand_req && !demand_ack |=> demand_req && demand_fields == demand_fields_q);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      demand_req && !demand_ack
+  ) |-> demand_req && demand_fields == demand_fields_q);
 
   demand_req_released :
-  assert property (@(posedge clk) disable iff (!rst_n) demand_req && demand_ack |=> !demand_req);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      demand_req && demand_ack
+  ) |-> !demand_req);
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -240,7 +259,7 @@ module eo_csr_checker #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && counter_done && !pwrite) begin
+    if (rst_n && past_valid_q && counter_done && !pwrite) begin
       counter_in_window :
       assert (prdata - start_value_q <= model_q[model_port][counter_index] - start_value_q)
       else

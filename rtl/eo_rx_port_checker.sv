@@ -167,6 +167,7 @@ module eo_rx_port_checker #(
   // ==========================================================================
 
   logic                  past_valid_q;
+  logic                  past_valid2_q;
   logic                  cell_open_q;
   logic [    BEAT_W-1:0] cell_beats_q;
   logic [POSITION_W-1:0] cell_stamp_q;
@@ -175,8 +176,10 @@ module eo_rx_port_checker #(
 
   assign gap = cell_open_q && rx_active && !rx_valid_q;
 
+  // Out of reset for one and for two cycles
   always_ff @(posedge clk) begin
-    past_valid_q <= rst_n;
+    past_valid_q  <= rst_n;
+    past_valid2_q <= rst_n && past_valid_q;
   end
 
   always_ff @(posedge clk) begin
@@ -467,7 +470,7 @@ module eo_rx_port_checker #(
   // inactive one, so events stop one cycle later
   a_no_event_inactive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid_q && !past_active_q && !past_active2_q |->
+      past_valid2_q && !past_active_q && !past_active2_q |->
       !(rx_good || rx_crc_error || rx_drop || delineation_loss || skew_early || skew_late ||
         header_valid));
 
@@ -476,7 +479,7 @@ module eo_rx_port_checker #(
   // ==========================================================================
 
   c_sync :
-  cover property (@(posedge clk) disable iff (!rst_n) sync && !past_sync_q);
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid_q && sync && !past_sync_q);
   c_offset_first :
   cover property (@(posedge clk) disable iff (!rst_n) store && stamp_offset == 0);
   c_offset_last :

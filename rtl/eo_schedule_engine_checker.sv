@@ -71,6 +71,17 @@ module eo_schedule_engine_checker #(
   localparam int PERM_BOUND = perm_bound();
 
   // ==========================================================================
+  // Reset edge
+  // ==========================================================================
+  // Low in the first cycle after reset. The disable condition covers only the
+  // cycles with rst_n low, and a reset may last one cycle, so every property
+  // that compares a cycle with the one before it is gated by this flag.
+
+  logic past_valid_q;
+
+  always_ff @(posedge clk) past_valid_q <= rst_n;
+
+  // ==========================================================================
   // Matching shape
   // ==========================================================================
 
@@ -133,19 +144,21 @@ module eo_schedule_engine_checker #(
   // ==========================================================================
 
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |=> !ack);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(ack) |-> !ack);
 
   a_ack_after_req :
-  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> ack);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(req && !ack) |-> ack);
 
   a_refused_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) req && !ack && busy |=> error);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      req && !ack && busy
+  ) |-> error);
 
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 
   a_busy_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(start) |-> busy);
 
   a_done_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) done_event |-> done && !busy);
@@ -181,9 +194,9 @@ module eo_schedule_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) perm_valid |-> counts_in_weight);
 
   a_perm_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      perm_valid && !perm_ready && !abort |=>
-      perm_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      perm_valid && !perm_ready && !abort
+  ) |-> perm_valid && $stable(
       perm_weight
   ) && $stable(
       perm_select

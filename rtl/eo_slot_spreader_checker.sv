@@ -33,6 +33,17 @@ module eo_slot_spreader_checker #(
   localparam int ROW_ADDR_W = $clog2(SLOTS);
 
   // ==========================================================================
+  // Reset edge
+  // ==========================================================================
+  // Low in the first cycle after reset. The disable condition covers only the
+  // cycles with rst_n low, and a reset may last one cycle, so every property
+  // that compares a cycle with the one before it is gated by this flag.
+
+  logic past_valid_q;
+
+  always_ff @(posedge clk) past_valid_q <= rst_n;
+
+  // ==========================================================================
   // Rows written in this run
   // ==========================================================================
 
@@ -70,9 +81,9 @@ module eo_slot_spreader_checker #(
       perm_valid && perm_ready |-> offset == SLOT_W'(perm_weight) - 1'b1);
 
   a_write_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      calendar_valid && !calendar_ready |=>
-      calendar_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      calendar_valid && !calendar_ready
+  ) |-> calendar_valid && $stable(
       calendar_row
   ) && $stable(
       calendar_entry

@@ -84,6 +84,17 @@ module eo_top_checker #(
   endfunction
 
   // ==========================================================================
+  // Reset edge
+  // ==========================================================================
+  // Low in the first cycle after reset. The disable condition covers only the
+  // cycles with rst_n low, and a reset may last one cycle, so every property
+  // that compares a cycle with the one before it is gated by this flag.
+
+  logic past_valid_q;
+
+  always_ff @(posedge clk) past_valid_q <= rst_n;
+
+  // ==========================================================================
   // Settling after reset
   // ==========================================================================
   // Checks that look back to the row take wait until the take came after
@@ -276,7 +287,7 @@ module eo_top_checker #(
 
   a_row_position :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid |-> {row_frame, row_slot[ROW_BITS-1:0]} == row_read_position_q &&
+      past_valid_q && row_valid |-> {row_frame, row_slot[ROW_BITS-1:0]} == row_read_position_q &&
       (row_slot & ~SLOT_W'(SLOTS - 1)) == '0)
   else $error("calendar row for the wrong slot");
 
@@ -313,7 +324,7 @@ module eo_top_checker #(
   else $error("active calendar lost without reset");
 
   a_commit_time :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $rose(
       draining
   ) |-> $past(
       armed && commit_slot
@@ -321,7 +332,9 @@ module eo_top_checker #(
   else $error("switch committed away from the scheduler boundary");
 
   a_commit_due :
-  assert property (@(posedge clk) disable iff (!rst_n) armed && commit_slot |=> draining && !armed)
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      armed && commit_slot
+  ) |-> draining && !armed)
   else $error("armed switch not committed at the scheduler boundary");
 
   a_swap_time :
@@ -329,7 +342,9 @@ module eo_top_checker #(
   else $error("bank roles changed inside a frame");
 
   a_swap_due :
-  assert property (@(posedge clk) disable iff (!rst_n) draining && swap_slot |=> swap && !draining)
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && $past(
+      draining && swap_slot
+  ) |-> swap && !draining)
   else $error("committed switch did not swap at the frame boundary");
 
   // ==========================================================================
