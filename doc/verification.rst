@@ -672,7 +672,8 @@ The generator writes every case at one size into a folder:
    python3 dv/model/eo_gen_cases.py --out build/cases_proof --size proof
    python3 dv/model/eo_gen_cases.py --out build/cases --case drain
 
-Only ``basic``, ``interrupts`` and ``be_frame_load`` have a proof-size build. The
+Only ``basic``, ``interrupts``, ``be_frame_load`` and ``be_starvation`` have a
+proof-size build. The
 output depends only on the seeds.
 ``python3 dv/model/eo_ref_model.py --selftest`` checks the CRC against its
 check value and the scalar and vector forms of the payload function.
@@ -973,6 +974,8 @@ Busy ring                An access marked ``ringbusy`` lies wholly inside
                          those spans
 Port reset               No grant to or from a ``held`` port decided while
                          the reset is held
+Round robin              No pair requested in slot t of PORTS consecutive
+                         frames without a grant in one of them
 Quiet point              No grant due, every queue empty and every credit
                          returned in a good header
 ======================== =====================================================
@@ -986,6 +989,40 @@ credit baseline from the headers its line card sent. Every slot t with a
 requested pair grants, because the matching is maximal, so the spans of
 RING_EMPTY follow from the grants at the pins. A grant hidden by its input
 going off is placed with the lead in force.
+
+The round-robin check applies the bound of the interface specification,
+section 9.2, to every pair and every slot of the frame. It counts a pair as
+requested in slot t only where the pins and the bus show it, as listed in the
+following table, and otherwise it starts the series of that slot again. A
+starved pair can therefore be missed, but a pair that the element may not see
+as requested is never reported.
+
+======================== =====================================================
+Condition                Taken from
+======================== =====================================================
+Input free               Line card i has a best-effort slot in slot t
+Output free              A ``be`` record at output j in departure slot t + 6
+Schedulable              Both ports schedulable by the CTRL and PORT_CTRL
+                         writes on the bus for 16 slots before cycle c(t), so
+                         a port that leaves reset has regained SYNC, and best
+                         effort on for two cycles before it
+Outstanding count        Request tracker of section 6.2 after every update
+                         used for slot t, with a baseline and an outstanding
+                         count above the hidden grants the pair may hold
+Credit                   CREDIT_INIT less every grant to output j seen at the
+                         pins and every hidden grant, plus the refunds seen
+                         less two, plus the credit count of the last good
+                         header of line card j that the element has taken,
+                         above zero
+Excluded ports           No best-effort reset of either port and no credit
+                         excess at the output in the epoch
+======================== =====================================================
+
+A grant of slot t is read from the RV header that carries it. When the
+carrying cell of input i does not reach the pins, the series of every pair of
+input i in that slot starts again. Every run prints the pair slots counted,
+the number of series that reached PORTS frames, the longest wait in frames
+and the range of grants per requested pair.
 
 10.3 Target 4
 -------------
@@ -1102,6 +1139,13 @@ Case                     Checks                                               Re
                          backlogged to every output, fill of the free pairs
                          over 200 slots before the first switchover, then a
                          switch to a 50 % calendar
+``be_starvation``        Full and proof size. Calendar in which every data
+                         row except row 1 reserves outputs 1, 2 and 3 from
+                         inputs 1, 2 and 0, so input 0 and outputs 1 and 2
+                         are free together only in slot 1. Line card 0 keeps
+                         at least 8 cells queued for outputs 1 and 2 over 34
+                         frames (40 at proof size), pool 100, and both pairs
+                         must be granted within the round-robin bound
 ``counters_best_effort`` Five grants left unused at line cards 11 and 20,
                          four faulty headers of line card 6 making five
                          request errors, REQUEST_ERROR read after each and
@@ -1185,6 +1229,10 @@ The following points are not covered by the best-effort cases:
   port unchecked for the epoch.
 * FRAME_LOAD is not used in a best-effort epoch, because the scoreboard
   derives frame numbers from the cycle count.
+* The round-robin check skips every slot in which it cannot show that a pair
+  is requested (section 10.2), and at the full size only ``be_starvation``,
+  ``be_long_queue`` and ``be_credit_outage`` run for more than PORTS frames
+  after best effort is on.
 
 11 Credit Scheduler Testbench
 =============================

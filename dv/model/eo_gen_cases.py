@@ -402,9 +402,10 @@ class CaseBuilder:
         for port, size in enumerate(credit_init):
             self.epoch.records.append(f"pool {port} {size}")
 
-    def best_effort_start(self, calendar, pool, link_max=model.SKEW_MAX):
+    def best_effort_start(self, calendar, pool, link_max=model.SKEW_MAX, arm_slack=0):
         """Pools, line cards, enables and a switch to calendar, before best effort.
 
+        arm_slack delays the arm by that many cycles beyond the allowance.
         Returns the sync slot, the first slot of the calendar and the row
         function for be_traffic.
         """
@@ -417,7 +418,7 @@ class CaseBuilder:
         self.enable_all()
         sync = self.traffic_start()
         self.load_calendar(calendar)
-        first = self.switch().first_slot
+        first = self.switch(decision=self.ready(accesses=3) + arm_slack).first_slot
 
         def rows(slot_index):
             return calendar[slot_index % sizes.slots] if slot_index >= first else None

@@ -81,6 +81,28 @@ class eo_be_scoreboard;
   int              pool_port[int unsigned];
   int              status_port[int unsigned];
 
+  // Round-robin bound, per pair and slot of the frame: the last frame in
+  // which the pair was requested there, and the frames in a row requested
+  // and requested without a grant
+  int              last_requested[];
+  int              requested_run[];
+  int              waiting_run[];
+  int              pending[int][$];
+  int              grant_slot[longint];
+  int              unseen[];
+  int              issued_to[];
+  int              pair_grants[];
+  bit              reset_seen[];
+  bit              enables_on;
+  int              enables_since;
+  bit              schedulable[];
+  int              schedulable_since[];
+  int              pair_slots;
+  int              bound_reached;
+  int              longest_wait;
+  int              longest_pair;
+  int              longest_slot;
+
   function new(int port_count, int cell_beats, int frame_slots, eo_tx_checker monitor);
     ports      = port_count;
     beats      = cell_beats;
@@ -170,10 +192,41 @@ class eo_be_scoreboard;
     total_refunds = 0;
     hidden_total  = 0;
     hidden_inputs.delete();
+    start_bound();
+  endfunction
+
+  function void start_bound();
+    last_requested    = new[ports * ports * slots];
+    requested_run     = new[ports * ports * slots];
+    waiting_run       = new[ports * ports * slots];
+    unseen            = new[ports];
+    issued_to         = new[ports];
+    pair_grants       = new[ports * ports];
+    reset_seen        = new[ports];
+    schedulable       = new[ports];
+    schedulable_since = new[ports];
+    foreach (last_requested[k]) last_requested[k] = -2;
+    foreach (unseen[p]) begin
+      unseen[p]            = -1;
+      issued_to[p]         = 0;
+      reset_seen[p]        = 0;
+      schedulable[p]       = 0;
+      schedulable_since[p] = 0;
+    end
+    pending.delete();
+    grant_slot.delete();
+    enables_on    = 0;
+    enables_since = 0;
+    pair_slots    = 0;
+    bound_reached = 0;
+    longest_wait  = 0;
+    longest_pair  = -1;
+    longest_slot  = 0;
   endfunction
 
   function void best_effort_reset(int cycle, int port);
     cards[port].rebaseline_until = cycle + REBASELINE_CYCLES;
+    reset_seen[port]             = 1;
   endfunction
 
   // A best-effort reset loads the pool less the grants in flight and forgives
@@ -245,6 +298,7 @@ class eo_be_scoreboard;
       if (valid) take_header(cycle, port, data);
       else begin
         pointer_known[port] = 0;
+        unseen[port]        = cycle;
         if (counters.grant_hidden(cycle, port)) hidden_inputs.push_back(port);
       end
       settle(cycle, port);
@@ -341,6 +395,7 @@ class eo_be_scoreboard;
     header = data[BEAT_W-1-:HEADER_W];
     if (header_crc(header) != header[15:0]) begin
       pointer_known[port] = 0;
+      unseen[port]        = cycle;
       return;
     end
     unpack_header(header, fields);
@@ -438,6 +493,9 @@ class eo_be_scoreboard;
       return;
     end
     counters.grant_seen(cycle, input_port, output_port);
+    issued_to[output_port]++;
+    pair_grants[input_port * ports + output_port]++;
+    grant_slot[key(input_port, cycle / CYCLES_PER_SLOT + int'(fields.lead))] = output_port;
     if (tx_checker.kind_at(output_port, departure, kind) && kind != EXPECT_BE &&
         kind != EXPECT_ANY && kind != EXPECT_OFF) begin
       eo_log::error(cycle, $sformatf("input %0d: grant to output %0d, which is reserved in slot %0d",
@@ -480,6 +538,187 @@ class eo_be_scoreboard;
     span.last  = departure;
     if (ring_busy.size() > 0 && ring_busy[$].last == departure) return;
     ring_busy.push_back(span);
+  endfunction
+
+  // ==========================================================================
+  // Round-robin bound
+  // ==========================================================================
+  // A pair counts as requested only where the pins and the bus show it, so a
+  // starved pair can be missed but never one that the element does not see
+  // as requested. The scoreboard may count up to two refunds of an output
+  // before the element takes them.
+
+  localparam int REFUND_SLACK  = 2;
+  localparam int ENABLE_MARGIN = 2;
+
+  // After the tracker has taken every update used for slot t, which is at
+  // close of the slot start X = T(t - G - 1), the scheduler takes row t in
+  // c(t) = X - 10 and its credit headers at the pins by X - 16
+  localparam int ROW_TAKEN     = 10;
+  localparam int CREDIT_TAKEN  = 16;
+
+  function void track_enables(int cycle);
+    bit on;
+    on = (counters.ctrl & counters.ctrl_enable) != 0 && (counters.ctrl & counters.ctrl_be_enable) != 0;
+    if (on != enables_on) enables_since = cycle;
+    enables_on = on;
+    for (int p = 0; p < ports; p++) begin
+      bit ready;
+      ready = counters.schedulable(p);
+      if (ready != schedulable[p]) schedulable_since[p] = cycle;
+      schedulable[p] = ready;
+    end
+  endfunction
+
+  // A port that comes out of reset or is enabled again may take several
+  // slots to regain SYNC, and the element ignores its credit counts until then
+  function bit steady(int port, int row_cycle);
+    return schedulable[port] && schedulable_since[port] <= row_cycle - RESYNC_CYCLES &&
+           !reset_seen[port];
+  endfunction
+
+  // Credits of the last good header that the element has taken by then,
+  // unwrapped against the cells received. A faulty count reads low.
+  function int credits_taken(int port, int last_pin);
+    int value;
+    value = -1;
+    foreach (cards[port].credit_log[h]) begin
+      if (cards[port].credit_log[h].first <= last_pin) value = cards[port].credit_log[h].last;
+    end
+    if (value < 0) return 0;
+    return cards[port].egress_cells -
+           (cards[port].egress_cells - value % COUNT_MODULUS + COUNT_MODULUS) % COUNT_MODULUS;
+  endfunction
+
+  function int pool_left(int port, int cycle);
+    return pool[port] - issued_to[port] - hidden_total - hidden_inputs.size() + refunds[port] -
+           REFUND_SLACK + credits_taken(port, cycle - CREDIT_TAKEN);
+  endfunction
+
+  function void step_bound(int cycle);
+    int slot;
+    if (!active) return;
+    track_enables(cycle);
+    if (cycle % CYCLES_PER_SLOT != 0) return;
+    slot = cycle / CYCLES_PER_SLOT + counters.grant_lead;
+    resolve(slot, cycle);
+    for (int p = 0; p < ports; p++) grant_slot.delete(key(p, slot));
+    requested_in(slot + 1, cycle - ROW_TAKEN, cycle);
+  endfunction
+
+  function void requested_in(int slot, int row_cycle, int cycle);
+    bit           free_output[];
+    int           departure;
+    expect_kind_e kind;
+
+    if (!enables_on || enables_since > row_cycle - ENABLE_MARGIN) return;
+    departure   = slot * CYCLES_PER_SLOT + TARGET_LATENCY;
+    free_output = new[ports];
+    foreach (free_output[j]) begin
+      free_output[j] = tx_checker.kind_at(j, departure, kind) && kind == EXPECT_BE &&
+                       steady(j, row_cycle) && !credit_overflow[j] && pool_left(j, cycle) > 0;
+    end
+
+    for (int i = 0; i < ports; i++) begin
+      if (!cards[i].free_slot.exists(slot) || !steady(i, row_cycle) ||
+          counters.requests.unknown[i]) begin
+        continue;
+      end
+      for (int j = 0; j < ports; j++) begin
+        int          index;
+        int unsigned outstanding;
+        if (!free_output[j]) continue;
+        index = i * ports + j;
+        if (counters.requests.waiting[index]) continue;
+        outstanding = (counters.requests.req[index] - counters.requests.grant[index]) & 32'hFFFF;
+        if (outstanding == 0 || outstanding >= 32'h8000 ||
+            int'(outstanding) <= counters.requests.spread[index]) begin
+          continue;
+        end
+        pending[slot].push_back(index);
+      end
+    end
+  endfunction
+
+  // A grant whose carrying header was not seen may have gone to the pair, so
+  // its series starts again
+  function void resolve(int slot, int cycle);
+    int first;
+    while (pending.first(first) != 0 && first <= slot) begin
+      int frame;
+      frame = first / slots;
+      foreach (pending[first][k]) begin
+        int index;
+        int input_port;
+        int output_port;
+        int series;
+        bit granted_here;
+        bit continuing;
+        index       = pending[first][k];
+        input_port  = index / ports;
+        output_port = index % ports;
+        series      = index * slots + first % slots;
+        if (first != slot || unseen[input_port] == cycle) begin
+          last_requested[series] = -2;
+          continue;
+        end
+        granted_here = grant_slot.exists(key(input_port, first)) &&
+                       grant_slot[key(input_port, first)] == output_port;
+        continuing   = last_requested[series] == frame - 1;
+        requested_run[series]  = continuing ? requested_run[series] + 1 : 1;
+        waiting_run[series]    = granted_here ? 0 : continuing ? waiting_run[series] + 1 : 1;
+        last_requested[series] = frame;
+        pair_slots++;
+        if (requested_run[series] == ports) bound_reached++;
+        if (waiting_run[series] > longest_wait) begin
+          longest_wait = waiting_run[series];
+          longest_pair = index;
+          longest_slot = first % slots;
+        end
+        if (waiting_run[series] == ports) begin
+          eo_log::error(cycle, $sformatf("pair (%0d,%0d) requested in slot %0d of %0d consecutive frames, %0d to %0d, without a grant (%0d grants to the pair in the epoch)",
+                                         input_port, output_port, first % slots, ports,
+                                         frame - ports + 1, frame,
+                                         pair_grants[index]));
+        end
+      end
+      pending.delete(first);
+    end
+  endfunction
+
+  function void report_bound();
+    int fewest;
+    int most;
+    int fewest_pair;
+    int most_pair;
+    bit requested_pair[];
+    fewest      = -1;
+    most        = -1;
+    fewest_pair = 0;
+    most_pair   = 0;
+    requested_pair = new[ports * ports];
+    foreach (last_requested[series]) begin
+      if (last_requested[series] >= 0) requested_pair[series / slots] = 1;
+    end
+    foreach (requested_pair[index]) begin
+      if (!requested_pair[index]) continue;
+      if (fewest < 0 || pair_grants[index] < fewest) begin
+        fewest      = pair_grants[index];
+        fewest_pair = index;
+      end
+      if (pair_grants[index] > most) begin
+        most      = pair_grants[index];
+        most_pair = index;
+      end
+    end
+    $display("round robin: %0d pair slots requested, %0d series of %0d frames requested in one slot, longest wait %0d frames (pair (%0d,%0d) in slot %0d)",
+             pair_slots, bound_reached, ports, longest_wait, longest_pair / ports,
+             longest_pair % ports, longest_slot);
+    if (fewest >= 0) begin
+      $display("round robin: grants per requested pair from %0d (pair (%0d,%0d)) to %0d (pair (%0d,%0d))",
+               fewest, fewest_pair / ports, fewest_pair % ports, most, most_pair / ports,
+               most_pair % ports);
+    end
   endfunction
 
   // ==========================================================================
@@ -612,6 +851,7 @@ class eo_be_scoreboard;
     skipped = 0;
     foreach (cards[p]) skipped += cards[p].skipped;
     check_ring();
+    report_bound();
     $display("ring: %0d STATUS reads with the ring busy (%0d of them after the crossbar read of the last slot granted), %0d with it empty, %0d across an edge, %0d claims of a busy ring, %0d pool reads after the quiet point",
              ring_reads_busy, ring_reads_late, ring_reads_empty, ring_reads_open, busy_claims.size(),
              pool_reads);

@@ -691,6 +691,7 @@ module eo_tb_top #(
       end
       be_board.close_cycle(cycle);
       counter_monitor.close_cycle(cycle);
+      be_board.step_bound(cycle);
     end
     be_board.finish_epoch(epoch.end_cycle);
     counter_monitor.finish_epoch();
