@@ -673,8 +673,7 @@ The generator writes every case at one size into a folder:
    python3 dv/model/eo_gen_cases.py --out build/cases --case drain
 
 Only ``basic``, ``interrupts``, ``be_frame_load`` and ``be_starvation`` have a
-proof-size build. The
-output depends only on the seeds.
+proof-size build. The output depends only on the seeds.
 ``python3 dv/model/eo_ref_model.py --selftest`` checks the CRC against its
 check value and the scalar and vector forms of the payload function.
 
@@ -1204,6 +1203,11 @@ Case                     Result   Figures
 ``be_before_switch``     pass     6,304 best-effort cells in 6,304 free pairs
                                   before the first switchover, 100 %. 64
                                   reads exact
+``be_starvation``        pass     Full and proof size. Pair (0,2) granted
+                                  once and pair (0,1) 34 times over 34
+                                  frames, longest wait 30 frames. At the
+                                  proof size 10 and 31 grants over 40
+                                  frames, longest wait 3 frames
 ``counters_best_effort`` pass     5 unused grants and 5 request errors, as
                                   the case states. 133 reads exact
 ``basic`` (full, proof)  pass     GR refresh of every pair
@@ -1214,7 +1218,12 @@ Case                     Result   Figures
 ======================== ======== ===========================================
 
 The proof-size ``be_frame_load`` was also run with this testbench on the RTL
-before the fixes, where it fails because the FRAME_LOAD is accepted. The
+before the fixes, where it fails because the FRAME_LOAD is accepted. The row
+of ``be_starvation`` was measured on the element with the start diagonal of
+the interface specification, section 9.2. With a start diagonal taken from
+the slot alone, pair (0,2) is never granted, and the round-robin check fails
+the case at both sizes. On the same element the check counts 17,030 series
+of 32 frames in ``be_credit_outage``, with a longest wait of 31 frames. The
 event counts of ``counters_best_effort`` were shown to fail the case when one
 of them is changed by one in a copy of its stimulus.
 
@@ -1230,9 +1239,9 @@ The following points are not covered by the best-effort cases:
 * FRAME_LOAD is not used in a best-effort epoch, because the scoreboard
   derives frame numbers from the cycle count.
 * The round-robin check skips every slot in which it cannot show that a pair
-  is requested (section 10.2), and at the full size only ``be_starvation``,
-  ``be_long_queue`` and ``be_credit_outage`` run for more than PORTS frames
-  after best effort is on.
+  is requested (section 10.2), which includes every slot outside a check
+  window. At the full size only ``be_starvation`` and ``be_credit_outage``
+  keep pairs requested for more than PORTS frames inside a window.
 
 11 Credit Scheduler Testbench
 =============================

@@ -711,9 +711,12 @@ class eo_be_scoreboard;
         most_pair = index;
       end
     end
-    $display("round robin: %0d pair slots requested, %0d series of %0d frames requested in one slot, longest wait %0d frames (pair (%0d,%0d) in slot %0d)",
-             pair_slots, bound_reached, ports, longest_wait, longest_pair / ports,
-             longest_pair % ports, longest_slot);
+    $display("round robin: %0d pair slots requested, %0d series of %0d frames requested in one slot, longest wait %0d frames",
+             pair_slots, bound_reached, ports, longest_wait);
+    if (longest_pair >= 0) begin
+      $display("round robin: longest wait by pair (%0d,%0d) in slot %0d", longest_pair / ports,
+               longest_pair % ports, longest_slot);
+    end
     if (fewest >= 0) begin
       $display("round robin: grants per requested pair from %0d (pair (%0d,%0d)) to %0d (pair (%0d,%0d))",
                fewest, fewest_pair / ports, fewest_pair % ports, most, most_pair / ports,
