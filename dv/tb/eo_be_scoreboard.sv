@@ -235,6 +235,7 @@ class eo_be_scoreboard;
   // the cells sent before the reset that the baseline misses.
   function void reset_taken(int effect, int port);
     if (!active) return;
+    reset_seen[port]             = 1;
     reset_effect[port]           = effect;
     sent_before_reset[port]      = cards[port].egress_cells;
     baseline_pending[port]       = 1;
