@@ -49,6 +49,13 @@ Rows that were never written are unknown, because RAM contents are not reset.
 A reserved entry that reads an unknown row is marked ``any``. Every case
 therefore writes every data row before its first switch.
 
+The specification does not give the state that a receive port keeps while it
+is disabled. A port disabled under traffic ignores its beats, and every cell
+it holds whose tag is read after the disable is unknown. A beat missing in a
+cycle in which the port was still active is a gap, also when the port is
+disabled or reset before the beat that follows. The model refuses a case that
+enables such a port again without a port reset in between.
+
 2.2 Build switches
 ------------------
 
@@ -238,10 +245,10 @@ Their meaning is given in the following table.
 Record      Meaning
 =========== ===================================================================
 config      First line. The testbench fails if its build differs
-epoch       Holds ``rst_n`` low for RESET_CYCLES (at least 1) and releases it.
-            The epoch runs to cycle END_CYCLE, and the next epoch asserts
-            ``rst_n`` in the following cycle. Activity scheduled at or after
-            END_CYCLE is dropped
+epoch       Holds ``rst_n`` low for exactly RESET_CYCLES rising edges (at least
+            1) and releases it. The epoch runs to cycle END_CYCLE, and the next
+            epoch asserts ``rst_n`` in the following cycle. Activity scheduled
+            at or after END_CYCLE is dropped
 link        The PCS model delays every beat of PORT by DELAY cycles (0 if
             absent)
 cell        Line card PORT sends beat 0 in CYCLE and the other beats in the
@@ -259,9 +266,10 @@ irqafter    ``irq`` must be LEVEL in the cycle DELAY cycles after the
             completion of the access on the line before
 =========== ===================================================================
 
-The ERR field of a cell is ``none``, ``crc`` (both CRC bytes inverted) or
+The ERR field of a cell is ``none``, ``crc`` (both CRC bytes inverted),
 ``gapK`` with K from 1 to BEATS - 1 (``rx_valid`` low for one cycle before beat
-K). Payload bytes come from the payload function of (PORT, FRAME, SLOT, TAG).
+K) or ``gapKxL`` (low for L cycles before beat K). Payload bytes come from the
+payload function of (PORT, FRAME, SLOT, TAG).
 
 An APB record is issued in file order by one driver with PSTRB 0xF and PPROT
 0. RESP is ``ok`` or ``err``, the expected PSLVERR. REG names the register
@@ -433,6 +441,10 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ``counters_clear``       37,744     2,801     0        53,356   33,812   0
 ``interrupts``           20,568     1,671     2        9,804    8,660    0
 ``reset_first_access``   46,651     4,024     0        34,924   24,038   84
+``rst_n_short``          44,661     3,630     2        15,726   135,362  5,952
+``rst_n_short`` (proof)  2,813      158       2        150      410      442
+``gap_race``             25,008     2,025     0        6,587    10,422   2,651
+``gap_race`` (proof)     2,824      93        0        349      409      93
 ======================== ========== ========= ======== ======== ======== ========
 
 Most ``any`` records lie in the first slots of an epoch, where the enables of
@@ -540,8 +552,11 @@ The value must be exact, except as described above for UNUSED_GRANT and
 REQUEST_ERROR. An event whose existence the monitor cannot decide
 widens the expected value to a range: a slot with ``tx_valid`` low at an
 output that a calendar may reserve, or a row that the schedule engine wrote.
-The receive counters of a port that is disabled after traffic are not
-checked, because the specification does not give the state it keeps. Every
+A port that is disabled after traffic counts nothing while it is disabled,
+and the monitor drops its own state at the disable. The specification does
+not give the state that the port keeps, so once the port is active again
+without a port reset in between, a receive counter read that can hold an
+event from its beats is not checked. Every
 run prints ``counters: N reads checked, M not checked`` and the number of
 header beats that met the first cycle after a port reset, and a second line
 with the number of UNUSED_GRANT and REQUEST_ERROR reads, how many of them
@@ -597,6 +612,24 @@ Case                     Checks
                          mid-traffic with a counter read in cycle 0 of the new
                          epoch, every counter zero after ``rst_n`` and counting
                          again
+``rst_n_short``          Full and proof size. A power-up ``rst_n`` of one
+                         cycle, and one of one cycle under traffic with a
+                         calendar active after a switch. After each, an access
+                         in cycle 0, reset values, counters zero, no calendar
+                         active, idle outputs, a new load and switch with every
+                         slot checked from cycle 0, and a read of every
+                         counter
+``gap_race``             Full and proof size. A TDM cell in SYNC whose beat 1
+                         is missing for two cycles, with a port reset, a
+                         clear of RX_EN and a clear of CTRL.ENABLE taking
+                         effect in the cycle after the missing beat was due,
+                         each on its own port. RX_DROP of that port reads 1
+                         before and after the release (``tally`` of 1 each).
+                         A header beat with a port reset from the next cycle,
+                         after an exact clear of RX_GOOD, reads 1. A disabled
+                         port and the whole element are released through a
+                         port reset, resynchronise and end with a read of
+                         every counter
 ======================== ====================================================
 
 The cases ``skew_limit``, ``crc_delineation``, ``gap``, ``port_reset`` and
@@ -660,6 +693,10 @@ The following points are not covered:
   epoch is cut (links with 24 cycles of delay), because the stimulus drops
   activity after the end of an epoch. After ``rst_n`` every port is disabled,
   so a beat in the first cycle after ``rst_n`` cannot be accepted.
+* The races of ``gap_race`` are placed for a write that completes two cycles
+  after its setup cycle, and take effect in the cycle after. The counts are
+  checked from the real completion, so a slave with another latency moves a
+  race off its cycle and the case then no longer tests it.
 
 7 Generator
 ===========
@@ -672,8 +709,9 @@ The generator writes every case at one size into a folder:
    python3 dv/model/eo_gen_cases.py --out build/cases_proof --size proof
    python3 dv/model/eo_gen_cases.py --out build/cases --case drain
 
-Only ``basic``, ``interrupts`` and ``be_frame_load`` have a proof-size build. The
-output depends only on the seeds.
+Only ``basic``, ``interrupts``, ``be_frame_load``, ``gap_race`` and
+``rst_n_short`` have a proof-size build. The output depends only on the
+seeds.
 ``python3 dv/model/eo_ref_model.py --selftest`` checks the CRC against its
 check value and the scalar and vector forms of the payload function.
 

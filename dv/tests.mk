@@ -26,13 +26,13 @@ TB_WALL_LIMIT ?= 14400
 TB_PLUSARGS   ?=
 
 CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
-                 crc_delineation gap port_reset rst_n registers credit_pool engine_switch \
-                 engine_full_port engine_demand_error engine_busy_rules \
+                 crc_delineation gap gap_race port_reset rst_n rst_n_short registers \
+                 credit_pool engine_switch engine_full_port engine_demand_error engine_busy_rules \
                  be_half_calendar be_long_queue be_rebaseline be_port_reset be_idle_crc \
                  be_lead be_lost_grant be_reset_in_flight be_credit_outage be_ring_empty \
                  be_frame_load be_before_switch \
                  counters_rate counters_clear counters_best_effort interrupts reset_first_access
-CASES_PROOF   ?= basic interrupts be_frame_load
+CASES_PROOF   ?= basic interrupts be_frame_load gap_race rst_n_short
 
 TB_VERILATOR_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ps/1ps --assert -Wall \
                       --x-initial unique --x-assign unique \

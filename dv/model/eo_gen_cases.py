@@ -24,9 +24,13 @@ CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 # these costs, setup to completion. A legal access may take 18 cycles, which
 # would not fit a calendar load into a case. A slower slave makes the exact
 # start fail in the testbench, and then these costs must be raised.
+# SETUP_TO_EFFECT places a write for a given effect cycle with one wait state
+# in its access phase. The counter monitor takes the real completion, so a
+# slave with another latency moves the race but never the expected counts.
 
 ESTIMATE_REGISTER   = 4
 ESTIMATE_CAL_ACCESS = 6
+SETUP_TO_EFFECT     = 3
 WORST_ACCESS        = 2 + model.ACCESS_LIMIT
 ARM_MARGIN_CYCLES   = 256
 ARM_MARGIN_SHARE    = 8
@@ -128,6 +132,10 @@ class CaseBuilder:
 
     def read(self, addr, mask=0xFFFFFFFF, **options):
         return self.access(False, addr, mask=mask, **options)
+
+    def write_effective(self, addr, data, effect, **options):
+        """Exact write placed to take effect in cycle effect."""
+        return self.write(addr, data, cycle=effect - SETUP_TO_EFFECT, exact=True, **options)
 
     def ring_busy(self, op):
         """The case needs a grant in the ring over the whole access.
@@ -345,7 +353,7 @@ class CaseBuilder:
             self.link_free[port] = arrival + count
             return None
         err = item.get("err", "none")
-        length = sizes.beats + (1 if err.startswith("gap") else 0)
+        length = sizes.beats + model.gap_shape(err)[1]
         self.link_free[port] = arrival + length
         offset = arrival - base
         window = item.get("window", "in")
@@ -661,13 +669,12 @@ def audit(stim_path, exp_path):
             if words[0] == "junk":
                 pins = list(range(cycle + delay, cycle + delay + int(words[3])))
             elif words[0] == "becell":
-                gap = int(words[5][3:]) if words[5].startswith("gap") else 0
-                pins = [cycle + delay + b + (1 if gap and b >= gap else 0)
+                gap, length = model.gap_shape(words[5])
+                pins = [cycle + delay + b + (length if gap and b >= gap else 0)
                         for b in range(sizes.beats)]
             else:
-                err = words[11]
-                gap = int(err[3:]) if err.startswith("gap") else 0
-                pins = [cycle + delay + b + (1 if gap and b >= gap else 0)
+                gap, length = model.gap_shape(words[11])
+                pins = [cycle + delay + b + (length if gap and b >= gap else 0)
                         for b in range(sizes.beats)]
                 key = (port, int(words[6]), int(words[7]), _number(words[5]))
                 epoch["cells"].setdefault(key, []).append(pins[0])

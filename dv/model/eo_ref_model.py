@@ -256,7 +256,22 @@ class Cell:
 
     @property
     def gap_beat(self):
-        return int(self.err[3:]) if self.err.startswith("gap") else 0
+        return gap_shape(self.err)[0]
+
+    @property
+    def gap_cycles(self):
+        return gap_shape(self.err)[1]
+
+
+def gap_shape(err):
+    """Beat before which a gap falls and its length in cycles, (0, 0) for none.
+
+    gapK holds rx_valid low for one cycle before beat K, gapKxL for L cycles.
+    """
+    if not err.startswith("gap"):
+        return 0, 0
+    beat, _, cycles = err[3:].partition("x")
+    return int(beat), int(cycles or 1)
 
 
 @dataclass
@@ -1202,7 +1217,7 @@ def build_beats(sizes, epoch, port, delay, cells, good_payload):
         first = cell.cycle + delay
         gap = cell.gap_beat
         for beat in range(sizes.beats):
-            cycles.append(first + beat + (1 if gap and beat >= gap else 0))
+            cycles.append(first + beat + (cell.gap_cycles if gap and beat >= gap else 0))
             if beat == 0:
                 good.append(cell.err != "crc")
             else:
@@ -1232,6 +1247,7 @@ def receive(sizes, cells, beats, modes, frames, end_cycle):
     """
     run = PortRun(stored={}, unknown=set(), alarms=[], sync=[])
     resets = [cycle for cycle, mode in modes if mode == "reset"]
+    disables = []
     entries = [None] * DESKEW_CELLS
     cleared = {}
     written = []
@@ -1242,6 +1258,7 @@ def receive(sizes, cells, beats, modes, frames, end_cycle):
     mode = "off"
     mode_index = 0
     seen = False
+    lost = False
     track = None
 
     for cycle, good, owner, beat in beats:
@@ -1250,16 +1267,27 @@ def receive(sizes, cells, beats, modes, frames, end_cycle):
 
         # Port mode at this beat
         while mode_index < len(modes) and modes[mode_index][0] <= cycle:
-            change_cycle, mode = modes[mode_index]
+            change_cycle, new_mode = modes[mode_index]
             mode_index += 1
+            if mode == "active" and new_mode != "active":
+                # A beat missing while the port was still active is a gap
+                if track is not None and track[1] + 1 < change_cycle:
+                    cleared[track[0]] = track[1] + 2
+                track = None
+            mode = new_mode
             if mode == "reset":
                 entries = [None] * DESKEW_CELLS
                 if state == "sync":
                     run.sync.append((change_cycle, False))
                 state = "hunt"
-                track = None
+                lost = False
             elif mode == "off" and seen:
-                raise ModelError("receive port disabled under traffic")
+                # The specification gives no state for a disabled port
+                disables.append(change_cycle)
+                lost = True
+            elif mode == "active" and lost:
+                raise ModelError("receive port enabled again after a disable under "
+                                 "traffic without a port reset")
         if mode != "active":
             continue
         seen = True
@@ -1358,6 +1386,8 @@ def receive(sizes, cells, beats, modes, frames, end_cycle):
                 present = False
             elif reset <= read + 1:
                 known = False
+        if present and any(check < disable <= read + 1 for disable in disables):
+            known = False
         if not known:
             run.unknown.add(target)
         elif present:

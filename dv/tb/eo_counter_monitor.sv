@@ -135,7 +135,8 @@ class eo_counter_monitor;
   int          track_next[];
   int          track_last[];
   int          track_entry[];
-  bit          rx_unknown[];
+  bit          rx_lost[];
+  int          rx_unknown_from[];
   int          release_cycle[];
   int          last_header[];
 
@@ -227,7 +228,8 @@ class eo_counter_monitor;
     track_next        = new[ports];
     track_last        = new[ports];
     track_entry       = new[ports];
-    rx_unknown        = new[ports];
+    rx_lost           = new[ports];
+    rx_unknown_from   = new[ports];
     release_cycle     = new[ports];
     last_header       = new[ports];
     events            = new[ports];
@@ -294,7 +296,8 @@ class eo_counter_monitor;
       good_run[p]       = 0;
       bad_run[p]        = 0;
       tracking[p]       = 0;
-      rx_unknown[p]     = 0;
+      rx_lost[p]        = 0;
+      rx_unknown_from[p] = NEVER;
       release_cycle[p]  = NEVER;
       schedulable_until[p] = NEVER;
       for (int e = 0; e < 4; e++) entry_valid[p][e] = 0;
@@ -338,7 +341,12 @@ class eo_counter_monitor;
   endfunction
 
   function void update_enables(int cycle);
+    bit active_before[];
     if (pending_cycle != cycle) return;
+
+    // CTRL.ENABLE gates every port, so take every state before the write
+    active_before = new[ports];
+    for (int p = 0; p < ports; p++) active_before[p] = rx_active(p);
     pending_cycle = NEVER;
     ctrl          = pending_ctrl;
     if ((ctrl & ctrl_be_enable) != 0) be_enabled = 1;
@@ -348,13 +356,12 @@ class eo_counter_monitor;
     end
     for (int p = 0; p < ports; p++) begin
       bit was_reset;
-      bit active_before;
       was_reset     = (port_ctrl[p] & port_reset) != 0;
-      active_before = rx_active(p);
       port_ctrl[p]  = pending_port_ctrl[p];
 
-      // Reset clears delineation and tags, and a port disabled after
-      // traffic keeps a state that the specification does not give
+      // Reset clears delineation and tags. A port disabled after traffic
+      // keeps a state that the specification does not give, so its events
+      // are unknown once it is active again without a reset in between.
       if ((port_ctrl[p] & port_reset) == 0 && was_reset) release_cycle[p] = cycle;
       if (diagnose && (port_ctrl[p] & port_reset) != 0 && !was_reset) begin
         $display("TRACE cycle %0d: port %0d in reset, last header beat in SYNC %0d", cycle, p,
@@ -363,9 +370,14 @@ class eo_counter_monitor;
       if ((port_ctrl[p] & port_reset) != 0 && !was_reset) begin
         rx_state[p] = HUNT;
         tracking[p] = 0;
+        rx_lost[p]  = 0;
         for (int e = 0; e < 4; e++) entry_valid[p][e] = 0;
-      end else if (active_before && !rx_active(p) && (port_ctrl[p] & port_reset) == 0) begin
-        rx_unknown[p] = 1;
+      end else if (active_before[p] && !rx_active(p) && (port_ctrl[p] & port_reset) == 0) begin
+        tracking[p] = 0;
+        rx_lost[p]  = 1;
+      end else if (!active_before[p] && rx_active(p) && rx_lost[p] &&
+                   rx_unknown_from[p] == NEVER) begin
+        rx_unknown_from[p] = cycle;
       end
     end
   endfunction
@@ -674,11 +686,20 @@ class eo_counter_monitor;
     end
   endfunction
 
+  // A receive read is exact while it cannot hold an event counted from a
+  // beat after the port came back without a reset
+  function bit rx_known(read_t item);
+    latency_class_e kind;
+    kind = class_of(item.counter);
+    return rx_unknown_from[item.port] == NEVER ||
+           item.complete - READ_DELAY < rx_unknown_from[item.port] + COUNT_EARLY[kind];
+  endfunction
+
   function bit checkable(read_t item);
     case (class_of(item.counter))
-      CLASS_RX:      return !rx_unknown[item.port];
+      CLASS_RX:      return rx_known(item);
       CLASS_GRANT:   return grants_tracked || !be_enabled;
-      CLASS_REQUEST: return !rx_unknown[item.port] && !requests.unknown[item.port];
+      CLASS_REQUEST: return rx_known(item) && !requests.unknown[item.port];
       default:       return 1;
     endcase
   endfunction

@@ -48,12 +48,26 @@ class eo_line_card;
       burst.header[15:0] = ~burst.header[15:0];
     end else if (error_kind.len() > 3 && error_kind.substr(0, 2) == "gap") begin
       longint gap_beat;
-      if (!parse_number(error_kind.substr(3, error_kind.len() - 1), gap_beat) ||
-          gap_beat < 1 || gap_beat >= longint'(beats)) begin
+      longint gap_cycles;
+      int     split;
+      bit     parsed;
+      split = error_kind.len();
+      for (int i = 3; i < error_kind.len(); i++) if (error_kind[i] == "x") split = i;
+
+      // Each parse stands alone, because Verilator may call a function with
+      // an output argument even where || or && would skip it
+      parsed = split > 3 && parse_number(error_kind.substr(3, split - 1), gap_beat);
+      gap_cycles = 1;
+      if (split < error_kind.len()) begin
+        if (!parse_number(error_kind.substr(split + 1, error_kind.len() - 1), gap_cycles)) begin
+          parsed = 0;
+        end
+      end
+      if (!parsed || gap_beat < 1 || gap_beat >= longint'(beats) || gap_cycles < 1) begin
         eo_log::fatal($sformatf("stim line %0d: bad error kind %s", line, error_kind));
       end
       burst.gap_beat = int'(gap_beat);
-      burst.length   = beats + 1;
+      burst.length   = beats + int'(gap_cycles);
     end else if (error_kind != "none") begin
       eo_log::fatal($sformatf("stim line %0d: bad error kind %s", line, error_kind));
     end
@@ -119,6 +133,7 @@ class eo_line_card;
   function void step(int cycle, output bit valid, output beat_t data);
     int offset;
     int beat;
+    int gap_cycles;
     valid = 0;
     data  = '0;
 
@@ -132,9 +147,10 @@ class eo_line_card;
 
     offset = cycle - current.start;
     beat   = offset;
-    if (current.gap_beat >= 0) begin
-      if (offset == current.gap_beat) return;
-      if (offset > current.gap_beat) beat = offset - 1;
+    gap_cycles = current.length - current.beats;
+    if (current.gap_beat >= 0 && offset >= current.gap_beat) begin
+      if (offset < current.gap_beat + gap_cycles) return;
+      beat = offset - gap_cycles;
     end
 
     if (offset == 0 && !current.junk) prepare(cycle);

@@ -619,7 +619,9 @@ module eo_tb_top #(
 
   task automatic run_reset(eo_epoch epoch, int epoch_index);
     for (int k = 0; k < epoch.reset_cycles; k++) begin
-      @(negedge clk);
+      // The first rising edge of the run already samples the initial rst_n
+      // low, so the first epoch waits for a falling edge one time fewer
+      if (k > 0 || epoch_index > 0) @(negedge clk);
       rst_n = 1'b0;
       for (int p = 0; p < PORTS; p++) begin
         if (k > 0) tx_checker.check_reset(k - epoch.reset_cycles, p, tx_valid[p]);
