@@ -11,7 +11,9 @@ proof size found two more faults in the design (FP). The design of the credit
 scheduler and its unit testbench found four faults in its plan (CS), and
 synthesis found one in the timer distribution (SY). A review of the
 redesigned decomposition found five faults in its text (RE), and a review of
-the credit scheduler's specification found five more (RC). Every finding
+the credit scheduler's specification found five more (RC). A review before
+release found one more in the credit scheduler's specification (RC-6), three
+in the design and its checkers, and one in the layout constraints (RR). Every finding
 below is a concrete case that broke the plan or the design. The fix is now
 part of the specification, and the last column names the test or run that
 covers it.
@@ -118,4 +120,23 @@ RC-5  Best effort before the first switchover is not       Low      A slot with 
                                                                     runs before a calendar is loaded, as a         (``no_calendar_1``,
                                                                     packet-only bring-up needs (the RTL already    ``proof_no_calendar_1``)
                                                                     did so)
+RC-6  With the start diagonal t mod PORTS every slot       High     The walk of slot t in frame f starts at        ``be_starvation`` (both
+      walks the diagonals in the same order in every                diagonal (f + t) mod PORTS, so a pair          sizes), ``make sched-test``
+      frame, so a pair free only in a slot where a                  requested in slot t of PORTS frames in a row   (``blocked_pair_1``,
+      competing pair of its input comes first is never              is granted in one of them                      ``proof_blocked_pair_1``),
+      granted                                                                                                      bound checked in every
+                                                                                                                   best-effort case
+RR-1  A one-cycle rst_n makes the calendar store checker   Medium   Every checker property that looks back one     ``rst_n_short``, unit
+      compare the first cycle out of reset with the last            cycle is held off in the first cycle after     testbench and case runs
+      cycle before it and stop the simulation                       reset
+RR-2  An abort while the spreader holds the run's last     Medium   A flush drops the last-row flag at once, and   ``make engine-test``
+      row raises a completion pulse when the store takes            no completion is raised in a flush cycle       (``proof_late_abort``,
+      that row                                                                                                     ``proof_late_abort_5``)
+RR-3  A port reset or disable taking effect in the cycle   Medium   The gap is formed from the pin cycle's state   ``gap_race`` (both sizes)
+      after a missing beat loses the gap's RX_DROP count            alone, as the other receive events are
+RR-4  Unit layouts gave every port 750 ps outside, so a    High     Each unit-to-unit net is budgeted by its       ``make pnr``
+      path crossing two units could take 3,500 ps, and              driver (300 ps after a flop, half the period
+      the reset tree was timed by no run                            through logic, 100 ps for skew and wire), the
+                                                                    reset carries 250 ps for its tree, and unit
+                                                                    outputs hold 30 ps for 0 ps input minimums
 ===== ==================================================== ======== ============================================== ===============================
