@@ -370,7 +370,7 @@ pnr:
 
 .PRECIOUS: $(PNR_OUT)/%/unit.v
 
-$(PNR_OUT)/%/unit.v: $(RTL_FILES) syn/pnr/unit.tcl
+$(PNR_OUT)/%/unit.v: $(RTL_FILES) syn/pnr/unit.tcl syn/pnr/budgets.py
 	mkdir -p $(@D)
 	UNIT=$* PORTS=$(call pnr_ports,$*) OUT=$(@D) $(YOSYS) -q -l $(@D)/unit.log -c syn/pnr/unit.tcl
 

@@ -42,18 +42,17 @@ export CORE_MARGIN             = 2
 export PLACE_DENSITY_LB_ADDON  = 0.10
 
 # Hold repair
-# The crossbar's input flops see up to 25 ps more clock latency after routing
-# than the reference flop of the port delays, and the flow repairs hold only
-# up to global routing, so its repair aims 20 ps above zero.
-ifeq ($(UNIT),eo_crossbar)
-export HOLD_SLACK_MARGIN       = 20
-endif
+# The flow repairs hold at the slow corner alone, where cells are about
+# twice as slow as at the fast one, so every unit's repair aims 40 ps above
+# zero to keep the fast corner clean. The outputs to other units must hold
+# 30 ps after the edge (pnr.sdc), and a path from a unit input straight to an
+# output has no flop to give it that delay.
+export HOLD_SLACK_MARGIN      ?= 40
 
 # The calendar store's write pins are fed from its inputs through one
 # multiplexer, and the macro clock arrives 135 ps after the reference flop at
-# the fast corner, while repair sees the slow corner alone. Its hold repair
-# therefore aims 60 ps above zero, which the slow corner's setup slack of
-# over 800 ps affords.
+# the fast corner, so its repair aims 60 ps above zero, which the slow
+# corner's setup slack of over 800 ps affords.
 ifeq ($(UNIT),eo_calendar_store)
 export HOLD_SLACK_MARGIN       = 60
 endif

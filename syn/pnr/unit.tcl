@@ -26,6 +26,16 @@ foreach macro {fakeram7_256x256 fakeregfile_32x46 fakeregfile_128x64} {
 read_slang -DSYNTHESIS -DEO_ASAP7_MACROS -f rtl/eo_top.f --top eo_top -GPORTS=$ports \
   --keep-hierarchy --ignore-assertions
 
+# Port classes for the budgets of pnr.sdc, from the whole element
+design -save elaborated
+hierarchy -top eo_top
+yosys proc
+opt_clean
+write_json $out/eo_top.json
+exec python3 syn/pnr/budgets.py $out/eo_top.json [dict get $instances $unit] $out/budgets.tcl \
+  >@ stdout
+design -load elaborated
+
 # Each instance elaborates to a module of its own, named after its path
 set module "$unit\$eo_top.[dict get $instances $unit]"
 hierarchy -top $module
