@@ -653,7 +653,11 @@ first failed on RTL faults (``irq`` one cycle late after SWITCH_DONE,
 SWITCH_MISSED and PORT_ALARM, and a header beat in the cycle before
 PORT_RESET takes effect not counted), and pass since the receive valid is
 taken with the port state of its pin cycle and status bits are visible from
-the cycle after their event. The rows for ``counters_rate``,
+the cycle after their event. ``gap_race`` first failed with RX_DROP reading 0
+after each race, and ``rst_n_short`` on a calendar store checker assertion in
+the first cycle after the reset, and both pass since the gap is formed from
+its pin cycle alone and the checkers hold their look-back properties off in
+that cycle. The rows for ``counters_rate``,
 ``counters_clear`` and ``counters_best_effort`` were last measured with
 ``make build/results/full/<case>.log`` on the element with the credit
 scheduler fixes.
@@ -675,6 +679,12 @@ Case                     Result  Figures
 ``crc_delineation``,
 ``gap``, ``port_reset``,
 ``rst_n``
+``gap_race``             Pass    RX_DROP counts the gaps before a port reset,
+                                 an RX_EN clear and a CTRL.ENABLE clear, and
+                                 RX_GOOD the header before a port reset, at
+                                 full and proof size
+``rst_n_short``          Pass    One-cycle resets at power-up and after a
+                                 switchover, at full and proof size
 ======================== ======= ==============================================
 
 6.6 Limits

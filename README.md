@@ -115,22 +115,22 @@ named in each row. Targets are the element's requirements.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over 1,194,501 reserved cells in 33 full-size cases, including the skew limit, switchovers, engine calendars and best-effort traffic | `make test` (top-level cases) |
+| Reserved-cell departure | exactly T + 48 cycles, zero variation | min 48, max 48 cycles over 1,322,549 reserved cells in 36 full-size cases, including the skew limit, switchovers, engine calendars and best-effort traffic | `make test` (top-level cases) |
 | Permutations, full 32 x 32 demand | at most 994 | at most 115 (seeds 1 to 10), 109 to 118 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 30,478 from start to the last shadow write (seeds 1 to 10), 29,052 to 30,857 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % (202,121 of 204,800) on the RTL engine and on the reference model, misses listed per row | `make engine-spacing` (RTL), `make spacing` (model) |
-| Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.84 % (48,308 cells in 48,384 free pairs over three frames, every input backlogged) | `make test` (case `be_half_calendar`) |
+| Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.70 % (48,240 cells in 48,384 free pairs over three frames, every input backlogged) | `make test` (case `be_half_calendar`) |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 196,858 cells (41,438 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +898.9 ps, credit count to credit pool in the credit scheduler (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 1,515,452 cells (222,162 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +772.8 ps, best-effort reset to credit pool in the credit scheduler (no wire load) | `make synth` |
-| Proof-size netlist, top-level cases | pass against the reference model's expectation files | the three proof-size cases (`basic`, `interrupts`, `be_frame_load`) pass on the netlist from five random starting states each, every reserved cell at 48 cycles | `make gls` |
-| Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
+| Proof-size netlist, top-level cases | pass against the reference model's expectation files | the three proof-size cases `basic`, `interrupts` and `be_frame_load` passed on the netlist from five random starting states each, every reserved cell at 48 cycles. Not run again since the receive port, spreader and credit scheduler changes, nor on the newer proof-size cases | `make gls` |
+| Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero, on the netlist before the same changes | `make gls` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
-| RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,510 of 1,516 lines, 7 points excluded with reasons), over 33 full-size and 3 proof-size cases and 52 unit testbench runs | `make coverage` |
-| RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (701 of 706 arms), cover points 9 of 9 | `make coverage` |
-| Proofs at proof size | every property proved | `make formal`: 11 of 11 pass (calendar, switch, ring and credit ring unbounded, 7 bounded, receive cells over a whole frame, two-port demand error runs from the idle state), 612 s with two jobs on a shared machine. `make formal-long` tasks, each run alone: 6 of 6 pass (engine table and small over a whole first run, engine small_second and over_second over every run by induction from the idle state, receive payload over a whole frame in 3,997 s, credit grants to depth 29) | `make formal`, `make formal-long` |
-| `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 56.2 minutes for a clean `.ci/run` with 8 jobs and 304 passed, 0 failed, while an eight-thread layout run at raised priority and other builds shared the machine (load average 14 to 18). `receive:cells` alone took 2,010 s of it. Not measured on an idle machine since the deeper receive proof and the adapter model joined | `.ci/run` |
+| RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,509 of 1,515 lines, 7 points excluded with reasons), over 36 full-size and 6 proof-size cases and 56 unit testbench runs | `make coverage` |
+| RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (704 of 709 arms), cover points 9 of 9 | `make coverage` |
+| Proofs at proof size | every property proved | `make formal`: 11 of 11 pass (calendar, switch, ring and credit ring unbounded, 7 bounded, receive cells over a whole frame, two-port demand error runs from the idle state), `receive:cells` the longest at 810 s in `make ci` on a shared machine. `make formal-long` tasks, each run alone before the start diagonal and spreader changes and not run since: 6 of 6 pass (engine table and small over a whole first run, engine small_second and over_second over every run by induction from the idle state, receive payload over a whole frame in 3,997 s, credit grants to depth 29) | `make formal`, `make formal-long` |
+| `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 48 min 46 s for a clean `.ci/run` with 6 jobs and 314 passed, 0 failed, while four layouts shared the machine (load average about 15). Not measured on an idle machine | `.ci/run` |
 
 ## Worst paths after synthesis
 
@@ -231,20 +231,43 @@ eight copies of one port with 58 cells of its own, so a single port is laid
 out to keep the run time down on a shared machine.
 
 The clock is 2,500 ps on `clk`, and every other port, `rst_n` included,
-carries separate minimum and maximum delays with no exception. Inputs and
-outputs have a maximum of 750 ps (30 % of the period, as in the synthesis
-constraints). The minimum is 20 ps on inputs and 0 ps on outputs. The delays
-are taken from the clock pin of one of the unit's own flops
+carries separate minimum and maximum delays with no exception. When a unit
+is cut out, `syn/pnr/budgets.py` reads the whole element and puts each port
+bit of the unit in one class, which `syn/pnr/pnr.sdc` turns into delays as
+listed in the following table. A net is early when it is driven straight
+from a flop or a RAM macro output and late when it passes through logic,
+and both units on a net see the same driver, so their budgets add up to the
+period less a 100 ps allowance for clock skew and the wire between units.
+
+| Port class | Input maximum | Input minimum | Output maximum | Output minimum |
+|---|---|---|---|---|
+| Element pin | 750 ps | 0 ps | 750 ps | 0 ps |
+| `rst_n` | 1,000 ps | 0 ps | | |
+| Early net to or from another unit | 400 ps | 0 ps | 2,200 ps | -30 ps |
+| Late net to or from another unit | 1,300 ps | 0 ps | 1,300 ps | -30 ps |
+
+An early net therefore gives its driving unit 300 ps and its receiving unit
+2,100 ps, and a late net 1,200 ps to each. `rst_n` carries 250 ps above the
+element pin for the element's reset tree, which no unit layout holds, so
+every use of the reset, the combinational ones in the frame timer and the
+receive port included, is timed with that tree in front of it. A unit
+output to another unit must hold for 30 ps after the edge, so every unit
+input is closed against a 0 ps minimum, the same as the element's pins.
+The delays are taken from the clock pin of one of the unit's own flops
 (`-reference_pin`), so after clock tree synthesis they include the tree
 latency at each corner, as the flops of a neighbouring unit would. Timing is
 signed off with the parasitics of the routed layout at the slow corner (WC,
 SS libraries) and the fast corner (BC, FF libraries). The RAM macros have a
-single timing model, which is read at both corners. The flow is told not to
-map adders onto the half-adder cell, because its hold repair stops with
-ODB-1200 on that cell's second output. Every macro keeps a 14 um halo, so
-the rows beside it are wide enough for tap cells, and the receive port and
-the calendar store are floorplanned at 10 % and 30 % core utilization
-instead of 40 % to make room for the halos.
+single timing model, which is read at both corners. The flow repairs hold at
+the slow corner alone, so its repair aims 40 ps above zero (60 ps in the
+calendar store, 20 ps in the receive port, the transmit port and the
+crossbar, whose hundreds of data inputs would otherwise use up the repair's
+buffer allowance). The flow is
+told not to map adders onto the half-adder cell, because its hold repair
+stops with ODB-1200 on that cell's second output. Every macro keeps a 14 um
+halo, so the rows beside it are wide enough for tap cells, and the receive
+port and the calendar store are floorplanned at 10 % and 30 % core
+utilization instead of 40 % to make room for the halos.
 
 The result of a block is kept only when it is complete. The report step
 writes its lines to a temporary file and renames it once the last one is
