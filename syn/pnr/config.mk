@@ -57,11 +57,11 @@ ifeq ($(UNIT),eo_calendar_store)
 export HOLD_SLACK_MARGIN       = 60
 endif
 
-# The receive port and the crossbar take hundreds of data inputs at a 0 ps
-# minimum, and a 40 ps aim makes their repair run out of its buffer
-# allowance (RSZ-0060, about a fifth of the cells) before it is done. Their
-# repair aims 20 ps above zero.
-ifneq ($(filter $(UNIT),eo_rx_port eo_crossbar),)
+# The receive port, the transmit port and the crossbar take hundreds of data
+# inputs at a 0 ps minimum, and a 40 ps aim makes their repair run out of its
+# buffer allowance (RSZ-0060, about a fifth of the cells) before it is done.
+# Their repair aims 20 ps above zero.
+ifneq ($(filter $(UNIT),eo_rx_port eo_tx_port eo_crossbar),)
 export HOLD_SLACK_MARGIN       = 20
 endif
 
