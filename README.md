@@ -280,58 +280,56 @@ failing one `failed.txt`, while an incomplete one becomes neither and its
 block is listed as not finished. Every block without `result.txt` fails
 `make pnr` and is taken up again by the next run.
 
-The results of `make pnr` are listed in the following table. A block passes
-with every net routed, no violation left by the detailed router and no
-negative setup or hold slack at either corner. `make pnr` prints these rows
-with `syn/pnr/table.awk` from the result of each block, and the first
-crossbar run is kept beside its second. Slack is in picoseconds.
-Cells exclude fillers and taps. The run time is the flow's own, summed over
-its steps, on an 8-core machine shared with other runs. The first four rows
-ran with three threads, and the later ones with eight. The rows from the
-calendar store on were laid out from the RTL before it was formatted with
-Verible and before the RAM wrappers' macro branch was moved behind a
-parameter, which change no logic.
+The results of `make pnr` under these budgets are listed in the following
+table. A block passes with every net routed, no violation left by the
+detailed router and no negative setup or hold slack at either corner.
+`make pnr` prints these rows with `syn/pnr/table.awk` from the result of
+each block. Slack is in picoseconds, and cells exclude fillers and taps. The
+run time is the flow's own, summed over its steps, on an 8-core machine
+shared with other layouts and a `make ci` run, with two to four threads
+each. Every row was laid out from the RTL of this release.
 
 | Block | Ports | Cells | Macros | Every net routed | DRC violations | WC setup | WC hold | BC setup | BC hold | Run time (min) | Passes |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `eo_frame_timer` | 8 | 274 | 0 | yes | 0 | +622.0 | +53.3 | +833.3 | +35.8 | 7 | yes |
-| `eo_tx_port` | 8 | 3,549 | 0 | yes | 0 | +1208.9 | +4.3 | +1508.4 | +13.4 | 57 | yes |
-| `eo_rx_port` | 8 | 4,523 | 6 | yes | 0 | +645.2 | +39.3 | +1231.4 | +4.0 | 46 | yes |
-| `eo_crossbar`, first run | 4 | 13,690 | 0 | yes | 0 | +910.1 | -1.2 | +959.5 | +3.8 | 104 | no |
-| `eo_crossbar`, hold margin | 4 | 14,746 | 0 | yes | 0 | +910.0 | +20.0 | +959.4 | +19.5 | 35 | yes |
-| `eo_calendar_store` | 8 | 5,520 | 8 | yes | 0 | +814.4 | +6.4 | +1263.1 | -19.0 | 122 | no |
-| `eo_csr` | 8 | 19,422 | 0 | yes | 0 | +376.6 | +41.4 | +726.8 | +27.0 | 62 | yes |
-| `eo_schedule_unit` | 8 | 23,736 | 0 | yes | 0 | +626.6 | +27.0 | +1207.7 | +20.9 | 49 | yes |
+| `eo_frame_timer` | 8 | 371 | 0 | yes | 0 | +16.8 | +76.1 | +115.3 | +30.9 | 11 | yes |
+| `eo_tx_port` | 8 | 4,227 | 0 | yes | 0 | +169.2 | +37.2 | +242.4 | +19.1 | 57 | yes |
+| `eo_rx_port` | 8 | 5,340 | 6 | yes | 0 | +98.4 | +45.2 | +204.3 | +19.2 | 47 | yes |
+| `eo_crossbar` | 4 | 16,341 | 0 | yes | 0 | +136.8 | +35.1 | +226.3 | +17.5 | 87 | yes |
+| `eo_csr` | 8 | 20,064 | 0 | yes | 0 | -563.7 | +85.2 | -311.4 | +38.0 | 99 | no |
+| `eo_schedule_unit` | 8 | 23,822 | 0 | yes | 0 | +121.3 | +79.7 | +215.5 | +35.9 | 141 | yes |
+| `eo_credit_scheduler` | 4 | 19,821 | 0 | yes | 0 | +106.9 | +69.8 | +211.3 | +35.4 | 99 | yes |
 
-The crossbar's first run was routed with no violation, but one input path
-missed hold by 1.2 ps at the slow corner (`cells.data[747]` to
-`fanout_q[747]`), because the clock reached that flop 25 ps later than the
-reference flop after routing, and the flow repairs hold only up to global
-routing. With its hold repair aiming 20 ps above zero (`HOLD_SLACK_MARGIN`
-in `syn/pnr/config.mk`), the second run passes with 1,056 more cells.
+The register unit misses setup at both corners on four outputs to the
+calendar store, listed in the following table. Every failing path starts at
+`engine.busy`, the schedule unit's busy flag, which is a compare of its
+sequencer state and therefore a late net. It runs through the register
+unit's access decision into `calendar.ctrl_req` and `calendar.ctrl_op`, or
+straight into `calendar.engine_busy`, which are late nets too, so the
+budgets leave the register unit -100 ps for that path before any logic.
+The path crosses three units in one cycle. In the assembled eight-port
+element before placement it meets with the other unit-to-unit paths, whose
+worst slack is +1,069.3 ps (`make synth SYNTH_PORTS=8`). A busy flag
+registered in the schedule unit from the next state of its sequencer would
+make the net early and give the register unit 800 ps on this path. That
+change has not been made.
 
-The calendar store is routed with no violation, but its macro write pins
-miss hold by 19.0 ps at the fast corner (`spread.entry[44]` and
-`host.write_entry[42]` to `wd_in` of a `fakeram7_256x256`). Those pins are
-fed from the unit's inputs through one multiplexer, the clock reaches the
-macros 135 ps after the reference flop at the fast corner, and the flow's
-hold repair sees the slow corner alone, where the same paths pass by 6.4 ps.
-Its hold repair now aims 60 ps above zero. Detailed routing took 16.5 GB
-with eight threads.
+| Endpoint of `eo_csr` | WC slack | BC slack |
+|---|---|---|
+| `calendar.ctrl_op[1]` | -563.7 | -311.4 |
+| `calendar.ctrl_op[0]` | -549.1 | -305.6 |
+| `calendar.ctrl_req` | -542.5 | -305.6 |
+| `calendar.engine_busy` | -293.9 | -189.8 |
 
-The receive port's run stopped at the final GDS merge, because the flow
-allowed an empty GDS cell only for `fakeram` macros and not for
-`fakeregfile_32x46`. The routed layout was complete, and its row was taken
-from it with the same report step. The allowance is now in the
-configuration, but the run has not been repeated with it.
-
-The blocks without a passing result are listed in the following table with
-their state.
+The blocks without a result under these budgets are listed in the following
+table with their state.
 
 | Block | State |
 |---|---|
-| `eo_calendar_store` | Second run, with the 60 ps hold margin, not started |
-| `eo_credit_scheduler` | Started, not finished |
+| `eo_calendar_store` | Not laid out under these budgets. Detailed routing reached 17.3 GB and was stopped by the out-of-memory killer while four other layouts ran. The last layout, under 750 ps on every port, missed hold by 19.0 ps at the fast corner |
+
+The credit scheduler's detailed routing was started again from the global
+route of its own run after the first attempt was stopped to free memory, so
+its run time counts the second attempt only.
 
 ## Fabric adapter
 
@@ -365,23 +363,25 @@ finding or a limit of the verification.
   that baseline. The output then keeps one credit fewer for each such cell
   until its next BE_RESET, as section 12 of the interface specification
   states.
-- Release 1.0 of the element is not made yet, because `make pnr` has not
-  passed for every unit. The frame timer, one transmit port, one receive
-  port, the crossbar (with a 20 ps hold margin), the register unit and the
-  schedule unit pass. The calendar store misses hold by 19.0 ps at the fast
-  corner, routed with no violation, and is to be laid out again with the
-  hold margin now in `syn/pnr/config.mk`. The credit scheduler has no
-  finished layout, so no timing after placement exists for it, and the
-  receive port's run has not been repeated to its GDS.
-- The layouts of the frame timer, the ports and the crossbar were made
-  before the last change to the credit scheduler and the register decoder,
-  which touches none of their RTL, and every layout was made before the RTL
-  was formatted with Verible.
-- The element is laid out only unit by unit, so the paths between units are
-  covered by the port budgets of `syn/pnr/pnr.sdc` alone. Every group of
-  four ports decodes its own copy of the frame timer, and whether the
-  placement of a whole element keeps each copy near its group is not
-  checked.
+- Release 1.0 of the element is not made yet, because `make pnr` does not
+  pass for every unit under the port budgets. The register unit misses
+  setup by 563.7 ps at the slow corner and 311.4 ps at the fast one, on the
+  schedule unit's busy flag to the calendar store, a path that crosses
+  three units in one cycle (see Layout). The calendar store has not been
+  laid out under these budgets, because its detailed routing needs about
+  17 GB and was stopped by the out-of-memory killer while other layouts
+  shared the 24 GB machine. Its last layout, under the former budget of
+  750 ps on every port, routed clean and missed hold by 19.0 ps at the fast
+  corner. The frame timer, the receive and transmit ports, the crossbar, the
+  schedule unit and the credit scheduler pass.
+- The element is laid out only unit by unit. The port budgets of
+  `syn/pnr/pnr.sdc` add up to the period on every unit-to-unit path, but
+  they rest on two allowances that no layout measures: 100 ps for clock
+  skew and the wire between two units, and 250 ps for the element's reset
+  tree. The cells that the receive and transmit banks hold outside their
+  ports (the timer copies and strobes of each group) are in no layout, and
+  whether the placement of a whole element keeps each group's timer copy
+  near its group is not checked.
 - The per-input counter RAMs of the credit scheduler (1,024 bits each) and
   the 32 column banks of the engine's pair RAM (32 x 30 bits each) are below
   the RAM wrapper's macro threshold and map to flops.
@@ -428,9 +428,33 @@ finding or a limit of the verification.
   (M30, a reset value of the grant port field, and M33, the residual that a
   DEMAND write leaves in the pair RAM). Neither value can reach a pin, but
   neither is proved equivalent.
-- The run time of `make ci` on an idle machine has not been measured since
-  `receive:cells` went to depth 164 and `make fa-model-test` joined it. The
-  last run took 56.2 minutes beside a layout run, over the 30-minute aim.
+- The run time of `make ci` on an idle machine has not been measured. The
+  last clean run took 48 min 46 s with six jobs beside four layouts, over the
+  30-minute aim and the 45-minute limit.
+- An ABORT that takes effect after the last shadow write but before
+  SHADOW_VALID is set, while ENGINE_STATUS.BUSY still reads 1, is ignored,
+  and the run completes. Section 8 of the interface specification says an
+  abort leaves the shadow not valid, so the two disagree for those few
+  cycles. No test aims at that window.
+- `make gls` and `make formal-long` were last run before the changes to the
+  receive port's gap, the spreader's flush and the credit scheduler's start
+  diagonal, and have not been run since. `make gls` now also takes the
+  three newer proof-size cases.
+- The top-level round-robin check counts a pair only inside the check
+  windows of a case and only when the testbench can show it requested, and
+  it checks the bound over frames alone. `be_starvation` and
+  `be_credit_outage` are the full-size cases that reach the bound. The bound
+  over 2 x PORTS consecutive slots is checked in the credit scheduler
+  testbench only.
+- `gap_race` places each race for a register write that completes two
+  cycles after its setup cycle. Its expected counts follow the cycle in
+  which the write takes effect, so a slave with another latency would pass
+  without meeting the race.
+- In the first cycle after a reset the checkers hold off every property
+  that looks back one cycle, rather than checking it against reset values.
+  The properties on a request held across a reset are not reached by any
+  case, because the case builder ends an epoch only with no access in
+  flight.
 - Verible has no option that aligns `localparam` and `parameter`
   declarations in a module or package body, so `rtl/verible.flags` leaves
   those lines with single spaces instead of columns.
