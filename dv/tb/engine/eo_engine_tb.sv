@@ -707,8 +707,8 @@ module eo_engine_tb #(
     check_demand(vectors, when);
   endtask
 
-  // Start, abort after offset cycles, and check the unit goes quiet
-  task automatic aborted_run(engine_vectors vectors, int offset);
+  // Start, abort after offset cycles and wait until the unit is quiet
+  task automatic start_and_abort(int offset);
     bit timed_out;
     pulse_start();
     repeat (offset - 1) @(negedge clk);
@@ -719,6 +719,11 @@ module eo_engine_tb #(
       finish_test();
     end
     repeat (IDLE_CHECK) @(negedge clk);
+  endtask
+
+  // Start, abort after offset cycles, and check the unit goes quiet
+  task automatic aborted_run(engine_vectors vectors, int offset);
+    start_and_abort(offset);
     $display("abort at %0d: busy falls %0d cycles later, %0d rows written", offset,
              busy_fall_cycle - abort_cycle, write_total);
     if (abort_cycle != start_cycle + longint'(offset)) fail("abort not taken at the planned cycle");
@@ -737,17 +742,8 @@ module eo_engine_tb #(
   // wins. One cycle later the unit is idle, the abort has no effect and the
   // run must be complete.
   task automatic swept_run(engine_vectors vectors, int offset, int completion);
-    bit timed_out;
     bit complete = offset > completion;
-    pulse_start();
-    repeat (offset - 1) @(negedge clk);
-    pulse_abort();
-    wait_run_end(longint'(offset) + ABORT_WATCHDOG, timed_out);
-    if (timed_out) begin
-      fail($sformatf("busy still high %0d cycles after abort", ABORT_WATCHDOG));
-      finish_test();
-    end
-    repeat (IDLE_CHECK) @(negedge clk);
+    start_and_abort(offset);
     $display("sweep: abort at %0d, last write at %0d: %0d rows written, %0d finish pulses, done %b",
              offset, completion, write_total, finish_pulses, engine_bus.done);
     if (abort_cycle != start_cycle + longint'(offset)) fail("abort not taken at the planned cycle");
