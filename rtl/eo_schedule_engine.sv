@@ -47,11 +47,17 @@ module eo_schedule_engine #(
   } state_e;
 
   state_e state_q;
+  state_e state_d;
   logic   busy;
   logic   run_start;
   logic   run_abort;
 
-  assign busy      = state_q != STATE_IDLE;
+  // Busy is a flop of its own, loaded from the next state, so that it leaves
+  // the unit straight from a register: the register unit decodes it into the
+  // calendar store's control request in the same cycle.
+  logic   busy_q;
+
+  assign busy      = busy_q;
   assign run_start = host.start && !busy;
   assign run_abort = host.abort && busy;
 
@@ -325,66 +331,56 @@ module eo_schedule_engine #(
 
   // Abort stops every state but the stop itself, so an internal error that is
   // already draining the spreader is still reported.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_q         <= STATE_IDLE;
-      level_q         <= '0;
-      stop_internal_q <= 1'b0;
-    end else if (run_abort && state_q != STATE_STOP) begin
-      state_q <= STATE_STOP;
+  always_comb begin
+    state_d = state_q;
+    if (run_abort && state_q != STATE_STOP) begin
+      state_d = STATE_STOP;
     end else begin
       unique case (state_q)
-        STATE_IDLE: begin
-          stop_internal_q <= 1'b0;
-          if (host.start) state_q <= STATE_CHECK;
-        end
-
+        STATE_IDLE:       if (host.start) state_d = STATE_CHECK;
         STATE_CHECK: begin
-          level_q <= LEVEL_W'(TOP_LEVEL);
-          if (check_error) state_q <= STATE_IDLE;
-          else if (stuffed) state_q <= STATE_LEVEL;
+          if (check_error) state_d = STATE_IDLE;
+          else if (stuffed) state_d = STATE_LEVEL;
         end
-
-        STATE_LEVEL: begin
-          if (level_row_q == index_t'(PORTS - 1)) state_q <= STATE_LEVEL_LAST;
-        end
-
-        STATE_LEVEL_LAST: state_q <= STATE_PICK;
-
-        STATE_PICK: begin
-          state_q <= search_start ? STATE_SEARCH : STATE_COUNT;
-        end
-
+        STATE_LEVEL:      if (level_row_q == index_t'(PORTS - 1)) state_d = STATE_LEVEL_LAST;
+        STATE_LEVEL_LAST: state_d = STATE_PICK;
+        STATE_PICK:       state_d = search_start ? STATE_SEARCH : STATE_COUNT;
         STATE_SEARCH: begin
-          if (search_fail) begin
-            if (level_q == '0) begin
-              stop_internal_q <= 1'b1;
-              state_q         <= STATE_STOP;
-            end else begin
-              level_q <= level_q - 1'b1;
-              state_q <= STATE_LEVEL;
-            end
-          end else if (step_valid && step_last) begin
-            state_q <= STATE_PICK;
-          end
+          if (search_fail) state_d = level_q == '0 ? STATE_STOP : STATE_LEVEL;
+          else if (step_valid && step_last) state_d = STATE_PICK;
         end
-
-        STATE_COUNT: state_q <= STATE_EMIT;
-
-        STATE_EMIT: begin
-          if (perm.ready) state_q <= last_perm ? STATE_DRAIN : STATE_PICK;
-        end
-
-        STATE_DRAIN: begin
-          if (perm.finished) state_q <= STATE_IDLE;
-        end
-
-        STATE_STOP: begin
-          if (perm.idle) state_q <= STATE_IDLE;
-        end
-
-        default: state_q <= STATE_IDLE;
+        STATE_COUNT:      state_d = STATE_EMIT;
+        STATE_EMIT:       if (perm.ready) state_d = last_perm ? STATE_DRAIN : STATE_PICK;
+        STATE_DRAIN:      if (perm.finished) state_d = STATE_IDLE;
+        STATE_STOP:       if (perm.idle) state_d = STATE_IDLE;
+        default:          state_d = STATE_IDLE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= STATE_IDLE;
+      busy_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      busy_q  <= state_d != STATE_IDLE;
+    end
+  end
+
+  // The level falls on every failed search above level 0, and a failed search
+  // at level 0 is an internal error. An abort holds both.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_q         <= '0;
+      stop_internal_q <= 1'b0;
+    end else if (!(run_abort && state_q != STATE_STOP)) begin
+      if (state_q == STATE_IDLE) stop_internal_q <= 1'b0;
+      if (state_q == STATE_CHECK) level_q <= LEVEL_W'(TOP_LEVEL);
+      if (state_q == STATE_SEARCH && search_fail) begin
+        if (level_q == '0) stop_internal_q <= 1'b1;
+        else level_q <= level_q - 1'b1;
+      end
     end
   end
 
