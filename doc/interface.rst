@@ -403,18 +403,23 @@ order of every step are fixed in the Schedule Engine Algorithm document, so
 the result matches the reference model bit for bit.
 
 START clears DONE, DEMAND_ERROR, INTERNAL_ERROR and ERROR_INDEX, and each of
-them is then set only by the outcome of that run. ENGINE_STATUS.BUSY covers the
-engine, its permutation FIFO and the spreader, and falls after the last shadow
-write. Then SHADOW_VALID is set, ENGINE_CYCLES (cycles from the start to the
-last write) and PERM_COUNT are latched and ENGINE_DONE is raised. A demand
-whose row or column sums over 1,008 stops the engine with DEMAND_ERROR and the
-offending line in ERROR_INDEX, and leaves both banks as they were. An abort
-stops the engine and the spreader, empties the permutation FIFO, leaves the
-shadow not valid and those four fields clear, and BUSY falls once the
-spreader has stopped. An abort in the cycle of the last shadow write wins, so
-the run does not complete. An internal error stops the engine and the spreader
-in the same way, and the shadow is then partly written and not valid. An abort
-that follows an internal error does not hide it.
+them is then set only by the outcome of that run. A run completes in the cycle
+of its last shadow write. Then DONE is set, ENGINE_CYCLES (cycles from the
+start to the last write) and PERM_COUNT are latched, ENGINE_DONE is raised,
+and SHADOW_VALID is set in the first cycle that no software calendar operation
+(section 6.3) holds. ENGINE_STATUS.BUSY covers the engine, its permutation
+FIFO, the spreader and that commit: it reads 1 from the START until
+SHADOW_VALID is set. A demand whose row or column sums over 1,008 stops the
+engine with DEMAND_ERROR and the offending line in ERROR_INDEX, and leaves both
+banks as they were. An abort stops the engine and the spreader, empties the
+permutation FIFO, leaves the shadow not valid and those four fields clear, and
+BUSY falls once the spreader has stopped. An abort in the cycle of the last
+shadow write wins, so the run does not complete. An abort that takes effect
+after that cycle finds the run complete and has no effect, although BUSY may
+still read 1 until SHADOW_VALID is set, so software that aborts reads DONE to
+learn whether the run completed. An internal error stops the engine and the
+spreader in the same way, and the shadow is then partly written and not valid.
+An abort that follows an internal error does not hide it.
 
 DEMAND reads and writes are refused while the engine is busy. The demand
 entries are not reset, so software writes every entry before a start. A
