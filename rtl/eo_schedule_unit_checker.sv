@@ -17,6 +17,7 @@ module eo_schedule_unit_checker #(
     input logic calendar_valid,
 
     // Sequence registers that outlast a run
+    input logic sequence_idle,
     input logic check_idle,
     input logic check_reading,
     input logic check_data,
@@ -43,7 +44,7 @@ module eo_schedule_unit_checker #(
 
   always_ff @(posedge clk) busy_q <= rst_n && busy;
 
-  assign registers_idle = check_idle && search_idle && !check_reading && !check_data &&
+  assign registers_idle = sequence_idle && check_idle && search_idle && !check_reading && !check_data &&
       !check_stuff && !pair_load && !level_valid && !fifo_stored && spreader_idle &&
       !spreader_valid;
 
@@ -91,7 +92,8 @@ bind eo_schedule_unit eo_schedule_unit_checker #(
     .spreader_idle (spread_perm.idle),
     .spreader_valid(spread_perm.valid),
     .calendar_valid(calendar.valid),
-    // Idle is the first state of the check and search sequences
+    // Idle is the first state of the engine, check and search sequences
+    .sequence_idle (u_engine.state_q == '0),
     .check_idle    (u_engine.u_check.state_q == '0),
     .check_reading (u_engine.u_check.reading_q),
     .check_data    (u_engine.u_check.data_valid_q),
