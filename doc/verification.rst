@@ -916,17 +916,22 @@ under three minutes on one core and under a minute with ``make -j8``.
 9.6 Results
 -----------
 
-The results measured on the RTL are given in the following table.
+The results of ``make engine-test`` and ``make engine-spacing`` on the RTL are
+given in the following table. The range over 200 matrices is taken from the
+``target2`` line of each seed's log.
 
-========================= ==================================================
-Measure                   Result
-========================= ==================================================
-``engine-test``           26 passed, 0 failed
-Target 2 (seeds 1-10)     623 permutations and 15,304 cycles at most
-``engine-spacing``        200 calendars equal to the model
-Target 3 (seeds 1-200)    189,128 of 204,800 connections without a miss
-                          (92.348 %), so target 3 is not met
-========================= ==================================================
+=========================== ================================================
+Measure                     Result
+=========================== ================================================
+``make engine-test``        28 passed, 0 failed
+Target 2 (seeds 1-10)       115 permutations and 30,478 cycles at most
+``make engine-spacing``     200 passed, 0 failed, every calendar equal to
+                            the model
+Target 2 (seeds 1-200)      109 to 118 permutations and 29,052 to 30,857
+                            cycles
+Target 3 (seeds 1-200)      202,121 of 204,800 connections without a miss
+                            (98.692 %), so target 3 is met
+=========================== ================================================
 
 9.7 Limits
 ----------
