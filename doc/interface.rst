@@ -334,8 +334,8 @@ the commit cycle is refused, because the commit takes precedence.
 ----------------
 
 SHADOW_VALID is set by SWITCH_CTRL.COMMIT_VALID or when the schedule engine
-completes. It is cleared by any accepted shadow row write, by an engine start
-or abort, and by the swap.
+completes. It is cleared by any accepted shadow row write, by an engine start,
+by an abort that stops a run, and by the swap.
 
 7 Crossbar and Transmit Ports
 =============================
