@@ -184,8 +184,11 @@ Abort                100,000        Settle limit of the engine testbench
 ==================== ============== ==============================================
 
 While the engine is busy, ENGINE_STATUS reads BUSY and the bits of the last
-run are known only where they were clear, because the specification does not
-say whether START clears them. Every shadow row that the run changes is
+run are known only where they were clear, because the model does not apply the
+clear of START. It keeps every bit that was set and marks it unknown from
+START on, and at the end only the bits that the run sets become known again.
+A bit left set by an earlier run (DEMAND_ERROR after a later completed run,
+for example) is therefore not checked. Every shadow row that the run changes is
 unknown from START to completion, and it stays unknown after an abort.
 ENGINE_CYCLES is checked only to lie below 2^16, which holds for any run
 within the limit.
@@ -1245,8 +1248,8 @@ REQUEST_ERROR.
 ======================== ======== ===========================================
 Case                     Result   Figures
 ======================== ======== ===========================================
-``be_half_calendar``     pass     48,308 best-effort cells in 48,384 free
-                                  pairs over three frames, 99.84 %. 64 reads
+``be_half_calendar``     pass     48,240 best-effort cells in 48,384 free
+                                  pairs over three frames, 99.70 %. 64 reads
                                   exact
 ``be_lost_grant``        pass     7,680 cells, 3 grants corrupted, found and
                                   requested again. 64 reads exact
@@ -1291,14 +1294,15 @@ Case                     Result   Figures
 ======================== ======== ===========================================
 
 The proof-size ``be_frame_load`` was also run with this testbench on the RTL
-before the fixes, where it fails because the FRAME_LOAD is accepted. The row
-of ``be_starvation`` was measured on the element with the start diagonal of
-the interface specification, section 9.2. With a start diagonal taken from
-the slot alone, pair (0,2) is never granted, and the round-robin check fails
-the case at both sizes. On the same element the check counts 17,030 series
-of 32 frames in ``be_credit_outage``, with a longest wait of 31 frames. The
-event counts of ``counters_best_effort`` were shown to fail the case when one
-of them is changed by one in a copy of its stimulus.
+before the fixes, where it fails because the FRAME_LOAD is accepted. The rows
+of ``be_half_calendar`` and ``be_starvation`` were measured on the element
+with the start diagonal of the interface specification, section 9.2. With a
+start diagonal taken from the slot alone, pair (0,2) of ``be_starvation`` is
+never granted, and the round-robin check fails that case at both sizes. On the
+same element the check counts 17,030 series of 32 frames in
+``be_credit_outage``, with a longest wait of 31 frames. The event counts of
+``counters_best_effort`` were shown to fail the case when one of them is
+changed by one in a copy of its stimulus.
 
 10.7 Limits
 -----------
@@ -1324,9 +1328,10 @@ The following points are not covered by the best-effort cases:
 
 The credit scheduler has a testbench of its own (``dv/tb/sched/eo_sched_tb.sv``).
 It instantiates ``eo_credit_scheduler`` and ``eo_frame_timer`` and plays every
-other neighbour of the unit cycle by cycle. The designer's checker
-(``rtl/eo_credit_scheduler_checker.sv``) is bound when it is present, and the
-build uses ``--assert``, ``--x-initial unique`` and ``+verilator+rand+reset+2``.
+other neighbour of the unit cycle by cycle. The bound checkers of the unit
+(``rtl/eo_credit_scheduler_checker.sv``, ``rtl/eo_ring_write_checker.sv`` and
+``rtl/eo_sched_ring_checker.sv``) are compiled into every build, and the build
+uses ``--assert``, ``--x-initial unique`` and ``+verilator+rand+reset+2``.
 The testbench reads the outputs of a cycle and drives the inputs of the same
 cycle at the falling edge. The neighbours are listed in the following table.
 
@@ -1601,7 +1606,7 @@ Run                    Size   Slots  Stimulus
                                      frames) stimulus at the proof size
 ====================== ====== ====== =================================================
 
-The runs that cover the findings RC-1 to RC-5 of the Design Review are listed
+The runs that cover the findings RC-1 to RC-6 of the Design Review are listed
 in the following table.
 
 ======= ==================================================================
@@ -1614,6 +1619,8 @@ RC-3    Every run through the RING_EMPTY check, and ``ring_edge_1``,
         ``proof_ring_edge_1``
 RC-4    ``proof_frame_load_1``
 RC-5    ``no_calendar_1``, ``proof_no_calendar_1``
+RC-6    ``blocked_pair_1``, ``proof_blocked_pair_1``, and the fairness bound
+        over PORTS frames in every run
 ======= ==================================================================
 
 The refusals of CREDIT_INIT above 32,767 and of FRAME_LOAD while
@@ -1623,51 +1630,60 @@ does not contain.
 11.6 Results
 ------------
 
-The results of ``make sched-test`` on the credit scheduler with the grants in
-flight are given in the following table. The share is the range of grants per
-pair over the run, and the wait is the longest run of requested slots without
-a grant, against the bound of 2 x PORTS slots.
+The results of ``make sched-test`` on the current credit scheduler, with the
+start diagonal (f + t) mod PORTS, are given in the following table. The share
+is the range of grants per pair over the run. The wait is the longest run of
+requested slots without a grant, against the bound of 2 x PORTS slots, and
+the frames are the longest run of frames in which a pair was requested in one
+slot without a grant, against the bound of PORTS frames.
 
-======================== ======= ======== ================ ==== =====
-Run                      Verdict Grants   Share            Wait Bound
-======================== ======= ======== ================ ==== =====
-``random_1``             PASS    91,810   11 to 199        26   64
-``random_2``             PASS    98,783   30 to 206        28   64
-``random_3``             PASS    96,054   1 to 200         25   64
-``line_card_1``          PASS    100,856  3 to 246         9    64
-``lead_min_1``           PASS    94,534   2 to 256         9    64
-``lead_max_1``           PASS    94,156   7 to 233         8    64
-``contention_1``         PASS    94,966   31 to 577        63   64
-``best_effort_1``        PASS    70,483   10 to 144        20   64
-``ports_1``              PASS    97,989   35 to 230        12   64
-``reset_1``              PASS    32,668   9 to 71          12   64
-``errors_1``             PASS    63,432   15 to 147        12   64
-``flight_1``             PASS    27,624   2 to 84          12   64
-``ring_edge_1``          PASS    15,881   1 to 35          11   64
-``no_calendar_1``        PASS    29,771   5 to 56          39   64
-``proof_random_1``       PASS    26,455   543 to 2,632     7    8
-``proof_random_2``       PASS    19,958   583 to 2,219     7    8
-``proof_line_card_1``    PASS    3,414    0 to 289         3    8
-``proof_contention_1``   PASS    21,067   510 to 3,009     7    8
-``proof_best_effort_1``  PASS    4,285    97 to 1,142      7    8
-``proof_reset_1``        PASS    2,687    0 to 365         3    8
-``proof_errors_1``       PASS    3,628    0 to 1,071       3    8
-``proof_flight_1``       PASS    4,336    0 to 419         3    8
-``proof_outage_1``       PASS    65,071   21 to 12,337     7    8
-``proof_ring_edge_1``    PASS    2,773    0 to 281         3    8
-``proof_frame_load_1``   PASS    8,269    0 to 693         3    8
-``proof_no_calendar_1``  PASS    5,730    177 to 494       7    8
-======================== ======= ======== ================ ==== =====
+======================== ======= ======== ================ ==== ===== ====== =====
+Run                      Verdict Grants   Share            Wait Bound Frames Bound
+======================== ======= ======== ================ ==== ===== ====== =====
+``random_1``             PASS    103,313  10 to 265        25   64    8      32
+``random_2``             PASS    104,806  35 to 254        28   64    8      32
+``random_3``             PASS    87,224   4 to 239         24   64    8      32
+``line_card_1``          PASS    100,792  4 to 242         9    64    8      32
+``lead_min_1``           PASS    95,085   6 to 229         9    64    8      32
+``lead_max_1``           PASS    98,602   11 to 259        10   64    8      32
+``contention_1``         PASS    94,918   45 to 578        63   64    4      32
+``best_effort_1``        PASS    73,399   18 to 147        21   64    8      32
+``ports_1``              PASS    99,569   45 to 253        13   64    8      32
+``reset_1``              PASS    31,605   7 to 66          12   64    2      32
+``errors_1``             PASS    63,100   19 to 164        14   64    7      32
+``flight_1``             PASS    27,735   1 to 104         12   64    4      32
+``ring_edge_1``          PASS    16,011   1 to 40          12   64    2      32
+``no_calendar_1``        PASS    29,760   6 to 61          41   64    3      32
+``blocked_pair_1``       PASS    37       0 to 35          1    64    31     32
+``proof_random_1``       PASS    25,974   622 to 2,754     7    8     3      4
+``proof_random_2``       PASS    20,640   191 to 2,368     7    8     3      4
+``proof_line_card_1``    PASS    3,818    129 to 296       4    8     3      4
+``proof_contention_1``   PASS    21,066   874 to 2,384     7    8     3      4
+``proof_best_effort_1``  PASS    4,804    63 to 940        7    8     3      4
+``proof_reset_1``        PASS    2,220    0 to 208         3    8     3      4
+``proof_errors_1``       PASS    3,612    0 to 1,123       3    8     2      4
+``proof_flight_1``       PASS    4,376    0 to 413         3    8     3      4
+``proof_outage_1``       PASS    65,220   21 to 13,185     7    8     3      4
+``proof_ring_edge_1``    PASS    2,771    0 to 285         3    8     3      4
+``proof_frame_load_1``   PASS    8,201    0 to 700         3    8     3      4
+``proof_no_calendar_1``  PASS    5,830    181 to 479       7    8     3      4
+``proof_blocked_pair_1`` PASS    44       0 to 33          1    8     3      4
+======================== ======= ======== ================ ==== ===== ====== =====
 
-With both builds in place, ``make -j 2 sched-test`` ran the 26 runs in 142 s
-on a shared machine. The contention runs reach a wait of 2 x PORTS - 1
-slots, the longest the arbiter allows. Every pair without a grant in the
-proof-size runs with a share from 0 was never requested, as the request count
-that ``+pairs`` prints shows.
+All 28 runs passed. The contention runs reach a wait of 2 x PORTS - 1 slots,
+the longest the arbiter allows. Every pair without a grant in the proof-size
+runs with a share from 0 was never requested, as the request count that
+``+pairs`` prints shows, and ``blocked_pair_1`` leaves every queue but two
+empty.
 
-The random phase of ``flight_1`` made 155 BE_RESETs, 145 of them with grants
-in flight and 5 in the cycle of a refund of their port. ``proof_flight_1``
-made 317, with 259 and 10. The held reset found 3 grants in flight at the
+In ``blocked_pair_1`` pairs (0, 1) and (0, 2) received 34 and 2 grants over
+36 frames, where at least one each is required, and the longest frame wait
+of 31 lies one below the bound. In ``proof_blocked_pair_1`` they received 30
+and 10 grants over 40 frames, where at least 10 each are required.
+
+The random phase of ``flight_1`` made 168 BE_RESETs, 160 of them with grants
+in flight and 14 in the cycle of a refund of their port. ``proof_flight_1``
+made 311, with 255 and 9. The held reset found 5 grants in flight at the
 full size and 4 at the proof size, and the saturated reset found 6 against a
 CREDIT_INIT of 3 in both. The outage in ``proof_outage_1`` ended with a
 credit step of exactly 32,767.
@@ -1680,15 +1696,16 @@ with CREDIT_INIT at a BE_RESET with grants in flight. ``proof_ring_edge_1``,
 ``ring_empty`` set inside the window up to T(t) + 48. The other runs were not
 made on that design.
 
-Two earlier failures on the current design were resolved as follows. The
-``random`` runs stopped on the checker's assertion that a pool never falls
-below zero, after a BE_RESET with more grants in flight than CREDIT_INIT,
-which only follows a credit excess. The specification now takes such a grant
-with a floor of zero, and the model does the same. The ``ring_edge`` runs
-wrote CREDIT_INIT of one port per cycle and then saw a ``credit_error`` after
-writes that lowered CREDIT_INIT. APB accesses complete at least two cycles
-apart and the design relies on that spacing, so the testbench was at fault,
-and every register access is now spaced by at least two cycles.
+Two earlier failures on the design with the grants in flight were resolved as
+follows. The ``random`` runs stopped on the checker's assertion that a pool
+never falls below zero, after a BE_RESET with more grants in flight than
+CREDIT_INIT, which only follows a credit excess. The specification now takes
+such a grant with a floor of zero, and the model does the same. The
+``ring_edge`` runs wrote CREDIT_INIT of one port per cycle and then saw a
+``credit_error`` after writes that lowered CREDIT_INIT. APB accesses complete
+at least two cycles apart and the design relies on that spacing, so the
+testbench was at fault, and every register access is now spaced by at least
+two cycles.
 
 Before the refresh pointer, ``proof_best_effort_1`` failed because pair
 (0, 3) received no grant after the best-effort reset of port 0. Input 0 was
@@ -1772,11 +1789,11 @@ the other two.
 --------------------
 
 The RTL runs of section 4 never take the macro branch of the RAM wrappers.
-The proof-size cases ``basic``, ``interrupts`` and ``be_frame_load``
-therefore first run on the
-RTL built with ``EO_ASAP7_MACROS`` and the macro models of section 12.1, with
-every bound checker in place. A fault of a wrapper or a model shows up there
-and is not mistaken for a netlist fault.
+The six top-level cases with a proof-size build (``basic``, ``interrupts``,
+``be_frame_load``, ``be_starvation``, ``gap_race`` and ``rst_n_short``)
+therefore first run on the RTL built with ``EO_ASAP7_MACROS`` and the macro
+models of section 12.1, with every bound checker in place. A fault of a
+wrapper or a model shows up there and is not mistaken for a netlist fault.
 
 The same cases run on the netlist in
 Verilator, with the stimulus and expectation files of the RTL runs. The
