@@ -48,7 +48,8 @@ Checker                             Bound to                Simulations
 ``rtl/eo_credit_grant_checker.sv``  ``eo_credit_scheduler`` Top-level cases
 ``rtl/eo_sched_ring_checker.sv``    ``eo_sched_ring``       Credit scheduler testbench
                                                             and top-level cases
-``rtl/eo_ring_write_checker.sv``    ``eo_credit_scheduler`` Top-level cases
+``rtl/eo_ring_write_checker.sv``    ``eo_credit_scheduler`` Credit scheduler testbench
+                                                            and top-level cases
 =================================== ======================= ===========================
 
 The schedule unit, credit scheduler and ring checkers observe only the
@@ -620,21 +621,16 @@ With the looser register timing of section 7 the credit proof failed on its
 pool assertion, which shows that the assertion can fire.
 
 The concurrent assertions of ``rtl/eo_top_checker.sv`` held in every top-level
-case at full size and in the basic case at proof size. With the transmit beat
-fault of the table above, the proof-size basic case stops on the checker's
-beat-cycle assertion.
+case, the 36 at full size and the six with a proof-size build. With the
+transmit beat fault of the table above, the proof-size basic case stops on
+the checker's beat-cycle assertion.
 
 The concurrent assertions of ``rtl/eo_sched_ring_checker.sv`` and
-``rtl/eo_ring_write_checker.sv`` held in four proof-size runs of the credit
-scheduler testbench (proof_best_effort_1, proof_contention_1,
-proof_line_card_1 and proof_random_2) and in the full-size run best_effort_1,
-built with both files added to ``SCHED_CHECKER`` on the make command line.
-None of these runs passed. Four report errors from the testbench's own
-RING_EMPTY check, which does not yet follow the RING_EMPTY rule of section
-9.3 of the specification, and proof_best_effort_1 stopped at the testbench's
-limit of 200 errors. proof_random_2 stopped on ``a_refund_matched`` of
-``rtl/eo_credit_scheduler_checker.sv``. The ring checkers were therefore
-exercised only up to those points, and not in a top-level case.
+``rtl/eo_ring_write_checker.sv`` are compiled into every build of the credit
+scheduler testbench and, through ``rtl/eo_top.f``, into every top-level case.
+They held in all 28 runs of ``make sched-test`` (Datapath Test Plan, section
+11.6) and in every top-level case at both sizes, the best-effort cases of
+section 10 of that plan included.
 
 The concurrent assertion ``a_idle_registers`` of
 ``rtl/eo_schedule_unit_checker.sv`` held in all 26 runs of ``make
@@ -645,13 +641,15 @@ proof_seed3, whose first abort falls in the check passes, and the other two
 runs passed. The top-level cases were not run again with it.
 
 The concurrent assertions of ``rtl/eo_decomposition_checker.sv``, with the
-bounds of section 5, held in all 26 runs of ``make engine-test`` (six at
-proof size, 20 at full size, all passed). The
-assertions of ``rtl/eo_credit_grant_checker.sv`` and of the schedule unit
+bounds of section 5, held in all 28 runs of ``make engine-test`` (eight at
+proof size, 20 at full size, all passed). The assertions of the schedule unit
 checker held in the proof-size basic case of the top-level testbench and in
 the full-size case engine_full_port, which ran with the decomposition
-checker holding B1 over the cycles without a waiting write. Neither case
-enables best-effort traffic, so no grant was checked there.
+checker holding B1 over the cycles without a waiting write.
+
+The assertions of ``rtl/eo_credit_grant_checker.sv`` are compiled into every
+top-level case through ``rtl/eo_top.f``. They held in every top-level case at
+both sizes, so the grants of every best-effort case were checked.
 
 7 Faults Found and Limits
 =========================
