@@ -1985,25 +1985,22 @@ def write_exp(path, scenario, results):
 
 
 def selftest():
-    failures = []
-    if crc16(b"123456789") != 0x29B1:
-        failures.append("CRC-16 check value")
     head = header_bytes(TYPE_TDM, FLAG_CV, 0x123456, 7, 9)
-    if crc16(head[:14]) != head[14] << 8 | head[15]:
-        failures.append("header CRC placement")
     words = payload_words(3, 5, 7, 11, 8)
     array = payload_words_array([payload_seed(3, 5, 7, 11)], 0, 8)[0]
-    if [int(w) for w in array] != words:
-        failures.append("payload words, scalar against array")
     rows = np.array([list(head[:14])], dtype=np.uint8)
-    if int(crc16_rows(rows)[0]) != crc16(head[:14]):
-        failures.append("CRC rows")
     sizes = SIZES["full"]
-    if half_range(5 - (sizes.positions - 3), sizes.positions) != 8:
-        failures.append("position wrap")
+    checks = [
+        ("CRC-16 check value", crc16(b"123456789") == 0x29B1),
+        ("header CRC placement", crc16(head[:14]) == head[14] << 8 | head[15]),
+        ("payload words, scalar against array", [int(w) for w in array] == words),
+        ("CRC rows", int(crc16_rows(rows)[0]) == crc16(head[:14])),
+        ("position wrap", half_range(5 - (sizes.positions - 3), sizes.positions) == 8),
+    ]
+    failures = [name for name, passed in checks if not passed]
     for failure in failures:
         print(f"selftest: {failure} FAILED")
-    print(f"selftest: {5 - len(failures)} passed, {len(failures)} failed")
+    print(f"selftest: {len(checks) - len(failures)} passed, {len(failures)} failed")
     return 1 if failures else 0
 
 
