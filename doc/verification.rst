@@ -190,6 +190,12 @@ unknown from START to completion, and it stays unknown after an abort.
 ENGINE_CYCLES is checked only to lie below 2^16, which holds for any run
 within the limit.
 
+At the proof size the engine model runs at 14 data slots a frame. The
+earliest completion is then 16 cycles after START, and both the latest
+completion and the end of an abort are placed 2,400 cycles after it, twice
+the bound of 1,196 cycles that the Schedule Engine Algorithm specification
+gives for a proof-size run with every bank wait taken.
+
 START is written in an exact cycle after the slowest legal completion of the
 1,024 DEMAND writes before it, not with the allowance of section 2.4, because
 the refusals and the abort of a case are placed from its cycle.
@@ -204,6 +210,40 @@ calendar therefore runs for more than 60,000 cycles after START.
 The audit of section 7 rebuilds the calendar of an accepted START from the
 accepted DEMAND writes with the schedule engine reference model, and an
 accepted ABORT leaves that shadow unknown.
+
+2.6 Abort near the completion
+-----------------------------
+
+An abort decided where the run may already have completed races its last
+shadow write, and the model cannot tell which side wins. It then carries the
+run to its end both ways and keeps one register state for an aborted run and
+one for a completed run. Every later access must give the same response and
+read value in both states, and the generator stops otherwise. The exceptions
+are the accesses that the case hands to the race monitor of the testbench
+with a ``race`` record (section 3.2). For a read after the end, the record
+gives the value of each outcome, and the ``apb`` record checks only the bits
+on which both agree. The busy probe read before the abort is left to the
+monitor entirely.
+
+The monitor names each run by the offset of its ABORT from its START and
+checks the sweep as a whole after the last epoch. The checks are listed in
+the following table, where S is the cycle in which START takes effect and the
+last shadow write falls in cycle S + ENGINE_CYCLES.
+
+===================== =========================================================
+Check                 Rule
+===================== =========================================================
+Outcome               The reads after the end match exactly one outcome in full
+ENGINE_CYCLES         Equal in every completed run
+Order                 Aborted runs only below the first completed offset
+Cut-off               A run completes exactly when its ABORT takes effect after
+                      the last write, and the first completed run takes it in
+                      the cycle after
+Busy probe            BUSY alone when the read completes by the last write,
+                      DONE set when its setup cycle is two or more after it
+Busy after the write  At least one completed run reads BUSY in a probe whose
+                      setup cycle follows the last write
+===================== =========================================================
 
 3 Test Files
 ============
@@ -238,6 +278,7 @@ The records of NAME.stim have the following fields.
    irqwait CYCLE_LIMIT
    irq CYCLE LEVEL
    irqafter DELAY LEVEL
+   race ROLE OFFSET ABORTED ABORTED_MASK COMPLETED COMPLETED_MASK
 
 Their meaning is given in the following table.
 
@@ -264,6 +305,11 @@ irqwait     The driver waits for ``irq`` and starts the next access in the
 irq         ``irq`` must be LEVEL in CYCLE
 irqafter    ``irq`` must be LEVEL in the cycle DELAY cycles after the
             completion of the access on the line before
+race        Hands the access on the line before to the race monitor as ROLE
+            (``start``, ``probe``, ``abort``, or the read ``status``,
+            ``shadow``, ``cycles``, ``perms`` or ``interrupts``) of the run
+            named OFFSET. A read matches an outcome when (PRDATA & MASK)
+            equals its value (section 2.6)
 =========== ===================================================================
 
 The ERR field of a cell is ``none``, ``crc`` (both CRC bytes inverted),
@@ -337,7 +383,7 @@ until every link is in SYNC, loads a shadow calendar through CAL_DATA and
 CAL_ACCESS over every data row, marks it valid, writes SWITCH_FRAME and arms
 in an exact cycle. TDM traffic then runs on every port in every data slot.
 Line cards send nothing in control slots. The cases whose names start with
-``engine_`` write all 1,024 DEMAND entries instead, start the engine and
+``engine_`` write every DEMAND entry instead (16 at the proof size), start the engine and
 switch to the calendar it writes, as described in section 2.5. The case
 definitions are in ``dv/tests/cases`` and each carries its own fixed seed.
 
@@ -412,6 +458,13 @@ Case                     Sizes      Checks                                      
                                     START, ARM and COMMIT_VALID refused while BUSY,
                                     ABORT, then BUSY and SHADOW_VALID clear, restart
                                     and switch to the ``single_perm`` calendar
+``engine_abort_late``    proof      The 4 x 4 demand of the abort sweep of section 9.3
+                                    started in 462 epochs, with ABORT 8 to 469 cycles
+                                    after START and a busy probe 4 cycles before it.
+                                    Outcome, ENGINE_CYCLES, PERM_COUNT, SHADOW_VALID
+                                    and ENGINE_DONE of every run checked by the race
+                                    monitor (section 2.6), then a completed run
+                                    switched in and one frame checked
 ======================== ========== ==================================================== ==============
 
 The generator gives the following figures for the seeds in the case files.
@@ -437,6 +490,8 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ``engine_full_port``     98,904     1,066     0        1,669    35,227   0
 ``engine_demand_error``  72,528     3,870     2        134,481  91,823   0
 ``engine_busy_rules``    205,400    1,084     6        34,272   2,624    0
+``engine_abort_late``    1,443,656  11,117    0        63       69       0
+(proof)
 ``counters_rate``        43,816     3,036     0        64,503   46,953   0
 ``counters_clear``       37,744     2,801     0        53,356   33,812   0
 ``interrupts``           20,568     1,671     2        9,804    8,660    0
@@ -720,7 +775,8 @@ The generator writes every case at one size into a folder:
    python3 dv/model/eo_gen_cases.py --out build/cases --case drain
 
 Only ``basic``, ``interrupts``, ``be_frame_load``, ``be_starvation``,
-``gap_race`` and ``rst_n_short`` have a proof-size build. The output depends
+``gap_race`` and ``rst_n_short`` have a proof-size build, and
+``engine_abort_late`` has only that build. The output depends
 only on the seeds.
 ``python3 dv/model/eo_ref_model.py --selftest`` checks the CRC against its
 check value and the scalar and vector forms of the payload function.
@@ -755,6 +811,10 @@ The following points are not covered by these cases:
   after START, the only span in which BUSY is certain. The abort may therefore
   come before the spreader has written a row, and the arm is not tried
   between the end of the decomposition and the last shadow write.
+* An abort around the completion is swept at the proof size only. The sweep
+  needs one epoch for every cycle in which the run may end, which at the
+  production size spans more than 11,000 cycles for the ``single_perm``
+  demand, each epoch with 1,024 DEMAND writes and a settle of 100,000 cycles.
 * A demand error that takes longer than the ``irqwait`` limit of its case
   fails the case, although the specification gives no limit.
 * ACTIVE_BANK is masked while no calendar is active, because its value is not

@@ -11,7 +11,7 @@ TB_SOURCES    := $(TB_DIR)/eo_tb_pkg.sv $(TB_DIR)/eo_tb_top.sv
 TB_INCLUDES   := $(TB_DIR)/eo_line_card.sv $(TB_DIR)/eo_apb_driver.sv $(TB_DIR)/eo_tx_checker.sv \
                  $(TB_DIR)/eo_be_line_card.sv $(TB_DIR)/eo_be_scoreboard.sv
 TB_INCLUDES   += $(TB_DIR)/eo_regs_map.sv $(TB_DIR)/eo_counter_monitor.sv $(TB_DIR)/eo_irq_monitor.sv \
-                 $(TB_DIR)/eo_request_tracker.sv
+                 $(TB_DIR)/eo_request_tracker.sv $(TB_DIR)/eo_race_monitor.sv
 TB_DPI        := $(TB_DIR)/eo_regs_dpi.c
 TB_REGS_H     := sw/eo_regs.h
 TB_RTL_LIST   ?= rtl/eo_top.f
@@ -32,7 +32,8 @@ CASES_FULL    ?= basic full_port skew_limit switch_last_slot switch_wrap drain \
                  be_lead be_lost_grant be_reset_in_flight be_credit_outage be_ring_empty \
                  be_frame_load be_before_switch be_starvation \
                  counters_rate counters_clear counters_best_effort interrupts reset_first_access
-CASES_PROOF   ?= basic interrupts be_frame_load be_starvation gap_race rst_n_short
+CASES_PROOF   ?= basic interrupts be_frame_load be_starvation gap_race rst_n_short \
+                 engine_abort_late
 
 TB_VERILATOR_FLAGS := $(VERILATOR_BUILD_FLAGS) --timescale 1ps/1ps --assert -Wall \
                       --x-initial unique --x-assign unique \

@@ -164,9 +164,9 @@ class CaseBuilder:
         self.irqwait(limit, limit, label=label)
 
     def load_demand(self, demand, label="demand"):
-        for index, value in enumerate(np.ravel(demand)):
-            self.write(model.REG_DEMAND + 4 * index, int(value),
-                       label=label if not index else "")
+        for count, ((row, column), value) in enumerate(np.ndenumerate(demand)):
+            self.write(model.REG_DEMAND + 4 * (32 * row + column), int(value),
+                       label=label if not count else "")
 
     def start_engine(self, label="start the engine"):
         """Exact START after the slowest legal completion of the queued accesses.
@@ -178,6 +178,16 @@ class CaseBuilder:
         self.write(model.REG_ENGINE_CTRL, model.ENGINE_START, cycle=cycle, exact=True,
                    expect="ok", label=label)
         return cycle
+
+    def race(self, op, role, offset):
+        """Hand an access of an abort race to the race monitor.
+
+        role is start, probe or abort for the accesses of the race, and for
+        the reads after it names the register (status, shadow, cycles, perms
+        or interrupts). offset names the run in the monitor's messages.
+        """
+        op.race = (role, offset)
+        return op
 
     def arm_after_engine(self, label="arm for the engine calendar"):
         """SWITCH_FRAME and an arm that holds for the latest engine end.
@@ -621,6 +631,7 @@ def _calendars(sizes, apb):
     switch_frame = 0
     switches = []
     demand = np.zeros(32 * 32, dtype=np.int64)
+    ports = sizes.ports
     started = False
     for words in apb:
         if words[2] != "W" or words[6] != "ok":
@@ -629,7 +640,8 @@ def _calendars(sizes, apb):
         if model.REG_DEMAND <= address < model.REG_DEMAND + 4 * demand.size:
             demand[(address - model.REG_DEMAND) // 4] = data & 0x3FF
         elif address == model.REG_ENGINE_CTRL and data & model.ENGINE_START:
-            result = schedule.run(demand.reshape(32, 32))
+            result = schedule.run(demand.reshape(32, 32)[:ports, :ports], sizes.slots,
+                                  sizes.control)
             if result.status == schedule.STATUS_OK:
                 rows = result.calendar.row_bytes()
                 for row in sizes.data_rows():

@@ -125,6 +125,30 @@ ENGINE_ABORT_LIMIT     = 100_000
 ENGINE_CYCLES_ZERO     = ~((1 << ENGINE_RUN_LIMIT.bit_length()) - 1) & 0xFFFFFFFF
 ENGINE_INTERRUPTS      = {"done": INT_ENGINE_DONE, "demand_error": INT_DEMAND_ERROR}
 
+# At the proof size every run ends within 1,196 cycles with every bank wait
+# taken (Schedule Engine Algorithm, section 4). The cases allow twice that for
+# a run and for the end of an abort, because an abort only cuts a run short.
+PROOF_RUN_LIMIT        = 2_400
+
+
+@dataclass(frozen=True)
+class EngineLimits:
+    run_min: int
+    run_limit: int
+    abort_limit: int
+
+    @property
+    def cycles_zero(self):
+        return ~((1 << self.run_limit.bit_length()) - 1) & 0xFFFFFFFF
+
+
+def engine_limits(sizes):
+    capacity = sizes.slots - sizes.slots // sizes.control
+    run_min = (-(-capacity // ENGINE_WRITES_PER_SLOT) - 1) * SLOT_CYCLES
+    if (sizes.slots, sizes.control) == (schedule.FRAME_SLOTS, schedule.CONTROL_PERIOD):
+        return EngineLimits(run_min, ENGINE_RUN_LIMIT, ENGINE_ABORT_LIMIT)
+    return EngineLimits(run_min, PROOF_RUN_LIMIT, PROOF_RUN_LIMIT)
+
 # ============================================================================
 # Register map
 # ============================================================================
@@ -300,6 +324,8 @@ class Access:
     irq_levels: tuple = None
     clears: tuple = None
     ring_busy: bool = False
+    race: tuple = None
+    race_values: tuple = None
 
 
 @dataclass
@@ -612,6 +638,7 @@ class Control:
         self.engine_known = 0xFFFFFFFF
         self.engine_cycles_known = 0xFFFFFFFF
         self.perm_count = 0
+        self.engine_limits = engine_limits(sizes)
 
     def apply(self, event):
         kind, _cycle = event
@@ -641,7 +668,7 @@ class Control:
             self.banks[self.shadow][rows] = self.engine_calendar[rows]
             self.shadow_valid = True
             self.perm_count = self.engine_perm_count
-            self.engine_cycles_known = ENGINE_CYCLES_ZERO
+            self.engine_cycles_known = self.engine_limits.cycles_zero
             self.int_status |= INT_ENGINE_DONE
         elif kind == "demand_error":
             self.engine_status = (self.engine_status & ~ERROR_INDEX_MASK) \
@@ -671,6 +698,7 @@ class Outcome:
     deferred: tuple = None
     effects: list = field(default_factory=list)
     notes: list = field(default_factory=list)
+    alternatives: tuple = None
 
     def key(self):
         return (self.resp, self.value & self.known, self.known, self.deferred)
@@ -730,6 +758,8 @@ class RegisterModel:
         self.switches = []
         self.status_clears = []
         self.be_resets = []
+        self.other = None
+        self.splitting = False
 
     # ------------------------------------------------------------------------
     # Scheduler position
@@ -763,7 +793,9 @@ class RegisterModel:
     # One access
     # ------------------------------------------------------------------------
 
-    def run(self, op, timing):
+    def run(self, op, timing, record=True):
+        if self.other is not None:
+            return self.run_split(op, timing, record)
         state = self.state
         lo, hi = timing.decide
         for event in sorted(state.events, key=lambda e: e[1]):
@@ -771,15 +803,25 @@ class RegisterModel:
                 state.apply(event)
         near = sorted((e for e in state.events if e[1] <= hi + 1),
                       key=lambda e: e[1])
+        if op.race is not None and op.race[0] == "probe":
+            return self.race_probe(op)
         if state.engine_end is not None:
-            _kind, end_first, end_last = state.engine_end
+            kind, end_first, end_last = state.engine_end
             if end_last is not None and end_last < lo - 1:
+                if kind == "race":
+                    self.state, self.other = self.ends(state)
+                    return self.run_split(op, timing, record)
                 state.end_engine()
+            elif kind == "done" and end_first <= hi + 1 and self.is_abort(op):
+                return self.start_race(op, timing)
             elif end_first <= hi + 1:
                 outcome = self.run_across_engine_end(op, timing, near)
-                for effect in outcome.effects:
+                for effect in outcome.effects if record else ():
                     self.record(effect, timing)
                 return outcome
+        if op.race is not None and not op.write and not self.splitting:
+            raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: race read "
+                             f"with no abort race behind it")
         if not near:
             outcome = self.evaluate(state, op, timing)
         else:
@@ -798,9 +840,71 @@ class RegisterModel:
                                  f"depends on the order against "
                                  f"{[e[0] for e in near]} near cycle {near[0][1]}")
             outcome, self.state = trials[-1]
-        for effect in outcome.effects:
+        for effect in outcome.effects if record else ():
             self.record(effect, timing)
         return outcome
+
+    # ------------------------------------------------------------------------
+    # Abort near the completion
+    # ------------------------------------------------------------------------
+    # An abort decided where the run may already have completed races the
+    # last shadow write. The run then ends either way, and from its end the
+    # model keeps one state for each outcome. Accesses must agree in both,
+    # except the race reads, which the testbench checks against the outcome
+    # it finds and against the cycle of the last write.
+
+    def is_abort(self, op):
+        where = decode(op.addr, self.sizes)
+        return op.write and where is not None and where[0] == "ENGINE_CTRL" \
+            and op.data & ENGINE_ABORT and not op.data & ENGINE_START
+
+    def start_race(self, op, timing):
+        state = self.state
+        _kind, end_first, end_last = state.engine_end
+        limits = state.engine_limits
+        state.engine_end = ("race", min(end_first, timing.effect[0]),
+                            max(end_last, timing.effect[1] + limits.abort_limit))
+        return Outcome("ok", notes=["abort near the completion, the run may complete "
+                                    "or stop, checked by the race monitor"])
+
+    def ends(self, state):
+        """States once the run of state has ended, completed first after a race."""
+        kinds = ("done", "abort") if state.engine_end[0] == "race" else (None,)
+        result = []
+        for kind in kinds:
+            end = copy.deepcopy(state)
+            if kind is not None:
+                end.engine_end = (kind,) + state.engine_end[1:]
+            end.end_engine()
+            result.append(end)
+        return result
+
+    def race_probe(self, op):
+        where = decode(op.addr, self.sizes)
+        if op.write or where is None or where[0] != "ENGINE_STATUS":
+            raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: a race probe "
+                             f"is a read of ENGINE_STATUS")
+        return Outcome("ok", 0, known=0, notes=["busy probe, checked by the race monitor"])
+
+    def run_split(self, op, timing, record):
+        completed, aborted = self.state, self.other
+        self.state, self.other = aborted, None
+        self.splitting = True
+        try:
+            second = self.run(op, timing, record=False)
+            aborted = self.state
+            self.state = completed
+            first = self.run(op, timing, record=record)
+        finally:
+            self.splitting = False
+        self.other = aborted
+        if op.race is not None and not op.write:
+            first.alternatives = (second, first)
+            return first
+        if first.key() != second.key():
+            raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: outcome "
+                             f"depends on whether the abort won")
+        return first
 
     def run_across_engine_end(self, op, timing, near):
         """An access that the engine may finish before or after.
@@ -814,15 +918,16 @@ class RegisterModel:
                              f"and {[e[0] for e in near]} both near")
         before = copy.deepcopy(self.state)
         outcome = self.evaluate(before, op, timing)
-        after = copy.deepcopy(self.state)
-        after.end_engine()
-        other = self.evaluate(after, op, timing)
-        settled = copy.deepcopy(before)
-        if settled.engine_end is not None:
-            settled.end_engine()
-        if outcome.key() != other.key() or settled.signature() != after.signature():
+        afters = self.ends(self.state)
+        settled = self.ends(before) if before.engine_end is not None else [before]
+        if len(settled) != len(afters):
             raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: outcome "
                              f"depends on when the engine run ends")
+        for after, end in zip(afters, settled):
+            other = self.evaluate(after, op, timing)
+            if outcome.key() != other.key() or end.signature() != after.signature():
+                raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: outcome "
+                                 f"depends on when the engine run ends")
         self.state = before
         return outcome
 
@@ -1124,16 +1229,15 @@ class RegisterModel:
 
     def engine_start(self, state, timing):
         sizes = self.sizes
-        if (sizes.ports, sizes.slots, sizes.control) != \
-                (schedule.PORTS, schedule.FRAME_SLOTS, schedule.CONTROL_PERIOD):
-            raise ModelError("engine runs are modelled at the production size only")
-        missing = [n for n in range(sizes.ports * 32) if n not in state.demand]
+        entries = [32 * i + j for i in range(sizes.ports) for j in range(sizes.ports)]
+        missing = [n for n in entries if n not in state.demand]
         if missing:
             raise ModelError(f"engine start with {len(missing)} demand entries never "
                              f"written (first {missing[0]})")
-        demand = np.array([state.demand[n] for n in range(sizes.ports * 32)],
-                          dtype=np.int64).reshape(sizes.ports, 32)
-        result = schedule.run(demand)
+        demand = np.array([state.demand[n] for n in entries],
+                          dtype=np.int64).reshape(sizes.ports, sizes.ports)
+        result = schedule.run(demand, sizes.slots, sizes.control)
+        limits = state.engine_limits
         first, last = timing.effect
 
         state.engine_busy = True
@@ -1147,7 +1251,7 @@ class RegisterModel:
             shadow[rows] = np.where(shadow[rows] == calendar[rows], shadow[rows], -1)
             state.engine_calendar = calendar
             state.engine_perm_count = result.perm_count
-            state.engine_end = ("done", first + ENGINE_RUN_MIN, last + ENGINE_RUN_LIMIT)
+            state.engine_end = ("done", first + limits.run_min, last + limits.run_limit)
             note = f"engine completes, perm_count {result.perm_count}"
         elif result.status == schedule.STATUS_DEMAND_ERROR:
             state.engine_error_index = result.error_index
@@ -1158,16 +1262,13 @@ class RegisterModel:
         return Outcome("ok", notes=[note])
 
     def engine_abort(self, state, timing):
-        kind, end_first, _end_last = state.engine_end
+        kind = state.engine_end[0]
         if kind != "done":
             raise ModelError(f"abort of a run that ends in {kind} is not modelled")
-        if end_first <= timing.decide[1] + 1:
-            raise ModelError("abort decided near the earliest completion")
+        limit = state.engine_limits.abort_limit
         state.shadow_valid = False
-        state.engine_end = ("abort", timing.effect[0],
-                            timing.effect[1] + ENGINE_ABORT_LIMIT)
-        return Outcome("ok", notes=["abort, busy falls within "
-                                    f"{ENGINE_ABORT_LIMIT} cycles"])
+        state.engine_end = ("abort", timing.effect[0], timing.effect[1] + limit)
+        return Outcome("ok", notes=[f"abort, busy falls within {limit} cycles"])
 
     def cal_access(self, state, data, busy):
         sizes = self.sizes
@@ -1482,11 +1583,20 @@ class EpochModel:
             return 1
         return None if state.int_enable & INT_PORT_ALARM else 0
 
+    def split_irq_level(self):
+        registers = self.registers
+        level = self.irq_level(registers.state)
+        if registers.other is not None and self.irq_level(registers.other) != level:
+            raise ModelError("irq depends on whether the abort won")
+        return level
+
     def access(self, op, timing):
-        before = self.irq_level(self.registers.state)
+        before = self.split_irq_level()
         clears = len(self.registers.status_clears)
         outcome = self.registers.run(op, timing)
-        op.irq_levels = (before, self.irq_level(self.registers.state))
+        op.irq_levels = (before, self.split_irq_level())
+        if op.race is not None and not op.write:
+            outcome = self.race_values(op, outcome)
         op.clears = (clears, len(self.registers.status_clears))
         op.resp = outcome.resp
         op.value = outcome.value & op.mask if not op.write else 0
@@ -1504,7 +1614,29 @@ class EpochModel:
                                  f"{op.mask & ~outcome.known:#x} are not decided")
         op.timing = timing
 
+    def race_values(self, op, outcome):
+        """Values of a race read for an aborted and a completed run.
+
+        The APB record checks the bits on which both outcomes agree, and the
+        race record carries each outcome in full.
+        """
+        if outcome.deferred is not None and op.mask & INT_PORT_ALARM:
+            raise ModelError(f"{op.label or hex(op.addr)} at {op.cycle}: a race read of "
+                             f"INT_STATUS leaves PORT_ALARM out")
+        alternatives = outcome.alternatives or (outcome, outcome)
+        values = []
+        for alternative in alternatives:
+            known = alternative.known & op.mask
+            values.append((alternative.value & known, known))
+        (aborted, aborted_known), (completed, completed_known) = values
+        common = aborted_known & completed_known & ~(aborted ^ completed) & 0xFFFFFFFF
+        op.race_values = tuple(values)
+        op.mask = common
+        return Outcome(outcome.resp, completed & common, known=common, notes=outcome.notes)
+
     def irq_wait(self, op, done):
+        if self.registers.other is not None:
+            raise ModelError("irqwait after an abort race is not modelled")
         state = self.registers.state
         if state.int_enable & INT_PORT_ALARM:
             raise ModelError("irqwait with PORT_ALARM enabled is not modelled")
@@ -1954,6 +2086,12 @@ def write_stim(path, scenario):
             lines.append(text + (" exact" if op.exact else ""))
             if op.ring_busy:
                 lines.append("ringbusy")
+            if op.race is not None:
+                role, offset = op.race
+                (aborted, aborted_mask), (completed, completed_mask) = \
+                    op.race_values or ((0, 0), (0, 0))
+                lines.append(f"race {role} {offset} {aborted:#010x} {aborted_mask:#010x} "
+                             f"{completed:#010x} {completed_mask:#010x}")
         for cell in sorted(epoch.cells, key=lambda c: (c.cycle, c.port)):
             if cell.best_effort:
                 lines.append(f"becell {cell.port} {cell.cycle} {cell.frame} {cell.slot} "

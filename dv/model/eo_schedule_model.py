@@ -397,17 +397,34 @@ class Result:
         return len(self.stream) if self.stream else 0
 
 
-def run(demand):
+def run(demand, frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
     demand = np.asarray(demand, dtype=np.int64)
-    error = check(demand)
+    capacity = frame_slots - frame_slots // control_period
+    error = check(demand, capacity)
     if error:
         return Result(demand, STATUS_DEMAND_ERROR, error.code)
-    stuffed = stuff(demand)
+    stuffed = stuff(demand, capacity)
     try:
-        stream = decompose(stuffed, demand)
+        stream = decompose(stuffed, demand, capacity)
     except InternalError as fault:
         return Result(demand, STATUS_INTERNAL_ERROR, fault.row, stuffed)
-    return Result(demand, STATUS_OK, 0, stuffed, stream, spread(stream))
+    return Result(demand, STATUS_OK, 0, stuffed, stream,
+                  spread(stream, frame_slots, control_period))
+
+
+def cycle_bound(demand, frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
+    """Most cycles from the start to the last shadow write of a legal demand.
+
+    The step estimate is never below the cycles the engine spends, and the
+    check and stuffing passes take 2 N^2 + 8. Each shadow row adds its write
+    and at most seven cycles of waiting for its bank.
+    """
+    demand = np.asarray(demand, dtype=np.int64)
+    ports = len(demand)
+    capacity = frame_slots - frame_slots // control_period
+    work = Work()
+    decompose(stuff(demand, capacity), demand, capacity, work=work)
+    return 2 * ports * ports + 8 + work.cycles(ports) + 8 * capacity
 
 
 # ============================================================================

@@ -175,6 +175,16 @@ package eo_tb_pkg;
     int line;
   } tally_t;
 
+  // Access of an abort race, with the read value of each outcome
+  typedef struct {
+    string       role;
+    int          offset;
+    int unsigned aborted;
+    int unsigned aborted_mask;
+    int unsigned completed;
+    int unsigned completed_mask;
+  } race_mark_t;
+
   class eo_epoch;
     int          reset_cycles;
     int          end_cycle;
@@ -191,6 +201,7 @@ package eo_tb_pkg;
     be_fault_t   faults[$];
     tally_t      tallies[$];
     bit          ring_claims[int];
+    race_mark_t  race_marks[int];
     int          quiet;
     // verilator lint_on UNUSEDSIGNAL
     int         delay[int];
@@ -472,5 +483,6 @@ package eo_tb_pkg;
   `include "eo_counter_monitor.sv"
   `include "eo_be_scoreboard.sv"
   `include "eo_irq_monitor.sv"
+  `include "eo_race_monitor.sv"
 
 endpackage

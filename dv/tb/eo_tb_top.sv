@@ -289,6 +289,22 @@ module eo_tb_top #(
           epoch.ring_claims[epoch.operations[$].line] = 1;
         end
 
+        "race": begin
+          race_mark_t mark;
+          need_tokens(tokens, 7, "stim", line);
+          if (epoch.operations.size() == 0 || epoch.operations[$].irq_wait) begin
+            reject("stim", line, "race must follow an apb record");
+          end
+          mark.role           = tokens[1];
+          mark.offset         = int'(number(tokens[2], "stim", line));
+          mark.aborted        = int'(number(tokens[3], "stim", line));
+          mark.aborted_mask   = int'(number(tokens[4], "stim", line));
+          mark.completed      = int'(number(tokens[5], "stim", line));
+          mark.completed_mask = int'(number(tokens[6], "stim", line));
+          if (!eo_race_monitor::known_role(mark.role)) reject("stim", line, {"race role ", mark.role});
+          epoch.race_marks[epoch.operations[$].line] = mark;
+        end
+
         "tally": begin
           tally_t tally;
           need_tokens(tokens, 4, "stim", line);
@@ -540,6 +556,7 @@ module eo_tb_top #(
   eo_be_scoreboard   be_board;
   eo_counter_monitor counter_monitor;
   eo_irq_monitor     irq_monitor;
+  eo_race_monitor    race_monitor;
 
   function automatic void load_epoch(eo_epoch epoch);
     foreach (line_cards[p]) begin
@@ -676,6 +693,10 @@ module eo_tb_top #(
         line = apb_driver.current.line;
         counter_monitor.observe_access(cycle, pwrite, 32'(paddr), pwdata, prdata, pslverr, line);
         irq_monitor.completed(cycle, apb_driver.head - 1);
+        if (epoch.race_marks.exists(line)) begin
+          race_monitor.completed(epoch.race_marks[line], apb_driver.setup_start, cycle, prdata,
+                                 pslverr);
+        end
         be_board.access_done(setup_cycle, cycle, pwrite, 32'(paddr), prdata, pslverr, line,
                              epoch.ring_claims.exists(line));
         if (pwrite && !pslverr && port_ctrl_port.exists(32'(paddr)) &&
@@ -759,6 +780,7 @@ module eo_tb_top #(
       port_ctrl_port[address] = p;
     end
     irq_monitor     = new($test$plusargs("irq_trace"));
+    race_monitor    = new();
 
     total_cycles = IDLE_MARGIN;
     foreach (epochs[e]) total_cycles += epochs[e].cycles();
@@ -781,6 +803,7 @@ module eo_tb_top #(
 
     counter_monitor.summary();
     irq_monitor.summary();
+    race_monitor.summary();
     $display("target1: %0d reserved cells, latency min %0d max %0d cycles",
              tx_checker.reserved_cells, tx_checker.latency_min, tx_checker.latency_max);
     if (tx_checker.reserved_cells == 0) begin
