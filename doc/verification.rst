@@ -222,8 +222,8 @@ read value in both states, and the generator stops otherwise. The exceptions
 are the accesses that the case hands to the race monitor of the testbench
 with a ``race`` record (section 3.2). For a read after the end, the record
 gives the value of each outcome, and the ``apb`` record checks only the bits
-on which both agree. The busy probe read before the abort is left to the
-monitor entirely.
+on which both agree. The busy probes, reads of ENGINE_STATUS just before and
+just after the abort, are left to the monitor entirely.
 
 The monitor names each run by the offset of its ABORT from its START and
 checks the sweep as a whole after the last epoch. The checks are listed in
@@ -240,9 +240,13 @@ Cut-off               A run completes exactly when its ABORT takes effect after
                       the last write, and the first completed run takes it in
                       the cycle after
 Busy probe            BUSY alone when the read completes by the last write,
-                      DONE set when its setup cycle is two or more after it
-Busy after the write  At least one completed run reads BUSY in a probe whose
-                      setup cycle follows the last write
+                      DONE set when its setup cycle is two or more after it,
+                      and DONE clear after an abort that won
+Busy after the write  At least one completed run reads BUSY in the probe
+                      before the abort with its setup cycle after the last
+                      write, and one in the probe after the abort, which
+                      starts no earlier than the cycle in which the abort
+                      takes effect
 ===================== =========================================================
 
 3 Test Files
@@ -306,7 +310,7 @@ irq         ``irq`` must be LEVEL in CYCLE
 irqafter    ``irq`` must be LEVEL in the cycle DELAY cycles after the
             completion of the access on the line before
 race        Hands the access on the line before to the race monitor as ROLE
-            (``start``, ``probe``, ``abort``, or the read ``status``,
+            (``start``, ``probe``, ``abort``, ``echo``, or the read ``status``,
             ``shadow``, ``cycles``, ``perms`` or ``interrupts``) of the run
             named OFFSET. A read matches an outcome when (PRDATA & MASK)
             equals its value (section 2.6)
@@ -460,7 +464,8 @@ Case                     Sizes      Checks                                      
                                     and switch to the ``single_perm`` calendar
 ``engine_abort_late``    proof      The 4 x 4 demand of the abort sweep of section 9.3
                                     started in 462 epochs, with ABORT 8 to 469 cycles
-                                    after START and a busy probe 4 cycles before it.
+                                    after START, a busy probe 4 cycles before it and
+                                    one right after it.
                                     Outcome, ENGINE_CYCLES, PERM_COUNT, SHADOW_VALID
                                     and ENGINE_DONE of every run checked by the race
                                     monitor (section 2.6), then a completed run
@@ -490,7 +495,7 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ``engine_full_port``     98,904     1,066     0        1,669    35,227   0
 ``engine_demand_error``  72,528     3,870     2        134,481  91,823   0
 ``engine_busy_rules``    205,400    1,084     6        34,272   2,624    0
-``engine_abort_late``    1,443,656  11,117    0        63       69       0
+``engine_abort_late``    1,443,656  11,579    0        63       69       0
 (proof)
 ``counters_rate``        43,816     3,036     0        64,503   46,953   0
 ``counters_clear``       37,744     2,801     0        53,356   33,812   0

@@ -182,9 +182,10 @@ class CaseBuilder:
     def race(self, op, role, offset):
         """Hand an access of an abort race to the race monitor.
 
-        role is start, probe or abort for the accesses of the race, and for
-        the reads after it names the register (status, shadow, cycles, perms
-        or interrupts). offset names the run in the monitor's messages.
+        role is start, abort, or probe and echo for the ENGINE_STATUS reads
+        just before and just after the abort. For the reads after the end it
+        names the register (status, shadow, cycles, perms or interrupts).
+        offset names the run in the monitor's messages.
         """
         op.race = (role, offset)
         return op

@@ -803,7 +803,7 @@ class RegisterModel:
                 state.apply(event)
         near = sorted((e for e in state.events if e[1] <= hi + 1),
                       key=lambda e: e[1])
-        if op.race is not None and op.race[0] == "probe":
+        if op.race is not None and op.race[0] in ("probe", "echo"):
             return self.race_probe(op)
         if state.engine_end is not None:
             kind, end_first, end_last = state.engine_end

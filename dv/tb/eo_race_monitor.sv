@@ -15,6 +15,8 @@ class eo_race_monitor;
     int          probe_setup;
     int          probe_done;
     int unsigned probe_value;
+    int          echo_setup;
+    int unsigned echo_value;
     bit          seen[SETTLE_READS];
     int unsigned values[SETTLE_READS];
     race_mark_t  marks[SETTLE_READS];
@@ -40,7 +42,8 @@ class eo_race_monitor;
   endfunction
 
   static function bit known_role(string role);
-    return role == "start" || role == "probe" || role == "abort" || settle_index(role) >= 0;
+    return role == "start" || role == "probe" || role == "abort" || role == "echo" ||
+           settle_index(role) >= 0;
   endfunction
 
   // ==========================================================================
@@ -61,6 +64,7 @@ class eo_race_monitor;
       run.abort_done  = -1;
       run.probe_setup = -1;
       run.probe_done  = -1;
+      run.echo_setup  = -1;
     end
     if (!pslverr) begin
       index = settle_index(mark.role);
@@ -71,6 +75,10 @@ class eo_race_monitor;
           run.probe_setup = setup;
           run.probe_done  = cycle;
           run.probe_value = prdata & status_fields;
+        end
+        "echo": begin
+          run.echo_setup = setup;
+          run.echo_value = prdata & status_fields;
         end
         default: if (index >= 0) begin
           run.seen[index]   = 1;
@@ -112,8 +120,8 @@ class eo_race_monitor;
   endfunction
 
   function bit complete(run_t run);
-    if (run.start_done < 0 || run.abort_done < 0 || run.probe_done < 0) begin
-      fail(run, "START, probe or ABORT did not complete without an error");
+    if (run.start_done < 0 || run.abort_done < 0 || run.probe_done < 0 || run.echo_setup < 0) begin
+      fail(run, "START, ABORT or a busy probe did not complete without an error");
       return 0;
     end
     foreach (SETTLE_ROLES[r]) begin
@@ -133,6 +141,7 @@ class eo_race_monitor;
     int         first_completed;
     int         last_aborted;
     int         busy_after[$];
+    int         busy_at_abort[$];
     bit         have_cycles;
 
     if (runs.size() == 0) return;
@@ -231,9 +240,30 @@ class eo_race_monitor;
         if (run.completed && run.probe_setup > last_write && (probe & busy_bit) != 0) begin
           busy_after.push_back(run.offset);
         end
+
+        // Busy probe right after the abort, whose setup cycle is no earlier
+        // than the cycle in which the abort takes effect
+        probe = run.echo_value;
+        if (run.echo_setup < effect) begin
+          fail(run, $sformatf("ENGINE_STATUS read from cycle %0d, before the ABORT took effect",
+                              run.echo_setup));
+        end else if (!run.completed && (probe & ~busy_bit) != 0) begin
+          fail(run, $sformatf("ENGINE_STATUS 0x%0h read after the abort won", probe));
+        end else if (run.completed && run.echo_setup >= last_write + 2 &&
+                     (probe & ~busy_bit) != done_bit) begin
+          fail(run, $sformatf("ENGINE_STATUS 0x%0h read from cycle %0d, after the last write",
+                              probe, run.echo_setup));
+        end else if (run.completed && probe != busy_bit && probe != done_bit &&
+                     probe != (busy_bit | done_bit)) begin
+          fail(run, $sformatf("ENGINE_STATUS 0x%0h read next to the last write", probe));
+        end
+        if (run.completed && (probe & busy_bit) != 0) busy_at_abort.push_back(run.offset);
       end
       if (busy_after.size() == 0) begin
         eo_log::summary_error("race: no completed run read BUSY 1 after the last write");
+      end
+      if (busy_at_abort.size() == 0) begin
+        eo_log::summary_error("race: no completed run read BUSY 1 once its ABORT had taken effect");
       end
     end
 
@@ -242,6 +272,10 @@ class eo_race_monitor;
     if (busy_after.size() > 0) begin
       $display("race: BUSY read 1 after the last write in %0d completed runs, offsets %0d to %0d",
                busy_after.size(), busy_after[0], busy_after[$]);
+    end
+    if (busy_at_abort.size() > 0) begin
+      $display("race: BUSY read 1 after the ABORT took effect in %0d completed runs, offsets %0d to %0d",
+               busy_at_abort.size(), busy_at_abort[0], busy_at_abort[$]);
     end
   endfunction
 endclass

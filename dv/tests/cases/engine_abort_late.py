@@ -34,7 +34,7 @@ SETTLE_READS = (
 
 
 def sweep_run(b, demand, offset, limits):
-    """One epoch: START, a busy probe, ABORT offset cycles after START, settle reads."""
+    """One epoch: START, ABORT offset cycles after it between two busy probes, settle reads."""
     b.new_epoch()
     b.load_demand(demand, label=f"demand, abort offset {offset}")
     start = b.start_engine()
@@ -46,6 +46,8 @@ def sweep_run(b, demand, offset, limits):
     abort = b.write(REG_ENGINE_CTRL, ENGINE_ABORT, cycle=start + offset, exact=True,
                     expect="ok", label=f"abort {offset} cycles after START")
     b.race(abort, "abort", offset)
+    echo = b.read(REG_ENGINE_STATUS, mask=STATUS_FIELDS, label="busy right after the abort")
+    b.race(echo, "echo", offset)
 
     # Both outcomes have ended by the settle point
     settled = start + max(limits.run_limit, offset + limits.abort_limit) + SETTLE_SPARE
