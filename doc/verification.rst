@@ -468,8 +468,8 @@ Case                     Sizes      Checks                                      
                                     one right after it.
                                     Outcome, ENGINE_CYCLES, PERM_COUNT, SHADOW_VALID
                                     and ENGINE_DONE of every run checked by the race
-                                    monitor (section 2.6), then a completed run
-                                    switched in and one frame checked
+                                    monitor (section 2.6) and STATUS read, then a
+                                    completed run switched in and one frame checked
 ======================== ========== ==================================================== ==============
 
 The generator gives the following figures for the seeds in the case files.
@@ -495,7 +495,7 @@ Case                     Cycles     Accesses  Refused  Data     Idle     Any
 ``engine_full_port``     98,904     1,066     0        1,669    35,227   0
 ``engine_demand_error``  72,528     3,870     2        134,481  91,823   0
 ``engine_busy_rules``    205,400    1,084     6        34,272   2,624    0
-``engine_abort_late``    1,443,656  11,579    0        63       69       0
+``engine_abort_late``    1,451,976  12,041    0        63       69       0
 (proof)
 ``counters_rate``        43,816     3,036     0        64,503   46,953   0
 ``counters_clear``       37,744     2,801     0        53,356   33,812   0

@@ -6,7 +6,8 @@ import numpy as np
 
 from eo_ref_model import (ENGINE_ABORT, ENGINE_DONE, INT_ENGINE_DONE, REG_CAL_STATUS,
                           REG_ENGINE_CTRL, REG_ENGINE_CYCLES, REG_ENGINE_STATUS,
-                          REG_INT_ENABLE, REG_INT_STATUS, REG_PERM_COUNT, engine_limits)
+                          REG_INT_ENABLE, REG_INT_STATUS, REG_PERM_COUNT, REG_STATUS,
+                          engine_limits)
 import eo_schedule_model as schedule
 
 SEED = 133
@@ -55,6 +56,7 @@ def sweep_run(b, demand, offset, limits):
         read = b.read(address, mask=mask, cycle=0 if index else settled,
                       label="" if index else "outcome after the settle")
         b.race(read, role, offset)
+    b.read(REG_STATUS, mask=3, value=1, label="ring empty, engine idle")
     b.finish()
 
 
