@@ -117,11 +117,12 @@ elab:
 include dv/tests.mk
 include dv/tb/engine/engine.mk
 include dv/tb/sched/sched.mk
+include dv/tb/ram/ram.mk
 include dv/formal/formal.mk
 include dv/gls/gls.mk
 include dv/adapter/model/model.mk
 
-test: model-test engine-test sched-test tb-test fa-model-test
+test: model-test engine-test sched-test ram-test tb-test fa-model-test
 
 SPACING_JOBS ?= 4
 
@@ -250,12 +251,13 @@ CI_FORMAL      ?= 1
 KNOWN_FAILURES :=
 
 CI_CHECKS := lint elab $(if $(filter 1,$(CI_FORMAL)),formal)
-CI_COUNTS := model-test fa-model-test engine-test $(if $(SCHED_LOGS),sched-test) mutant-summary \
+CI_COUNTS := model-test fa-model-test engine-test $(if $(SCHED_LOGS),sched-test) ram-test mutant-summary \
              $(if $(filter 1,$(CI_COVERAGE)),coverage-report)
 CI_STEPS  := $(CI_CHECKS) $(CI_COUNTS)
 
 $(BUILD)/ci/engine-test.status: $(ENGINE_LOGS)
 $(BUILD)/ci/sched-test.status: $(SCHED_LOGS)
+$(BUILD)/ci/ram-test.status: $(BUILD)/ram_results/ram.log
 $(BUILD)/ci/mutant-summary.status: $(MUTANT_RESULTS) $(MUTANT_BASELINES)
 $(BUILD)/ci/coverage-report.status: $(COVERAGE_LOGS)
 

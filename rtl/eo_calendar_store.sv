@@ -356,8 +356,9 @@ module eo_calendar_store #(
     assign bank_write_data[bank] = spread_access[bank] ? spread.entry : host.write_entry;
 
     eo_ram_sp #(
-        .DEPTH(SLOTS),
-        .WIDTH(ROW_W)
+        .DEPTH        (SLOTS),
+        .WIDTH        (ROW_W),
+        .FALLING_INPUT(1'b1)
     ) u_ram (
         .clk       (clk),
         .enable    (bank_enable[bank]),

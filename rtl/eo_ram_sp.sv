@@ -6,9 +6,10 @@
 // Contents are never reset.
 
 module eo_ram_sp #(
-    parameter  int DEPTH  = 1024,
-    parameter  int WIDTH  = 192,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH         = 1024,
+    parameter  int WIDTH         = 192,
+    parameter  bit FALLING_INPUT = 1'b0,
+    localparam int ADDR_W        = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              enable,
@@ -40,22 +41,47 @@ module eo_ram_sp #(
     logic [           ROW_TILES-1:0][COL_TILES*TILE_WIDTH-1:0] tile_read;
     logic [           ROW_SEL_W-1:0]                           row_select_q;
 
-    assign padded_write = (COL_TILES * TILE_WIDTH)'(write_data);
+    logic                                                      macro_enable;
+    logic                                                      macro_write;
+    logic [              ADDR_W-1:0]                           macro_address;
+    logic [               WIDTH-1:0]                           macro_write_data;
+
+    // Falling-edge input register
+    // The macros take their clock well after the flops around them, so a
+    // path into a macro pin needs hold buffers that detailed routing can
+    // undo. With FALLING_INPUT the inputs are registered on the falling edge,
+    // which gives hold half a period, and the macros still sample them at
+    // the same rising edge.
+    if (FALLING_INPUT) begin : g_falling
+      always_ff @(negedge clk) begin
+        macro_enable     <= enable;
+        macro_write      <= write;
+        macro_address    <= address;
+        macro_write_data <= write_data;
+      end
+    end else begin : g_direct
+      assign macro_enable     = enable;
+      assign macro_write      = write;
+      assign macro_address    = address;
+      assign macro_write_data = write_data;
+    end
+
+    assign padded_write = (COL_TILES * TILE_WIDTH)'(macro_write_data);
 
     for (genvar row_tile = 0; row_tile < ROW_TILES; row_tile++) begin : g_row
       logic tile_enable;
       if (ROW_TILES > 1) begin : g_decode
-        assign tile_enable = enable && (address[ADDR_W-1:8] == row_tile);
+        assign tile_enable = macro_enable && (macro_address[ADDR_W-1:8] == row_tile);
       end else begin : g_single
-        assign tile_enable = enable;
+        assign tile_enable = macro_enable;
       end
       for (genvar col_tile = 0; col_tile < COL_TILES; col_tile++) begin : g_col
 `ifdef EO_ASAP7_MACROS
         fakeram7_256x256 u_macro (
             .clk    (clk),
             .ce_in  (tile_enable),
-            .we_in  (write),
-            .addr_in(address[7:0]),
+            .we_in  (macro_write),
+            .addr_in(macro_address[7:0]),
             .wd_in  (padded_write[col_tile*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (tile_read[row_tile][col_tile*TILE_WIDTH+:TILE_WIDTH])
         );
