@@ -1938,3 +1938,26 @@ The following points are not covered:
 * X propagation in traffic. The cases run in the two-state Verilator, and the
   Icarus run keeps every input idle, so a reset under traffic, a port reset
   and the engine are not run from X.
+
+13 RAM Wrapper Testbench
+========================
+
+The calendar store is the only unit that registers its macro inputs on the
+falling edge (``FALLING_INPUT`` of ``eo_ram_sp``), and at every size that the
+top-level cases run its banks are either flops or not simulated with macros.
+The wrapper testbench ``dv/tb/ram/eo_ram_tb.sv`` therefore builds the macro
+branch of ``eo_ram_sp`` twice with ``EO_ASAP7_MACROS`` and the macro model of
+``dv/gls``, once with each setting of the option, at 1,024 rows of 300 bits
+(four row tiles and two column tiles).
+
+Both copies take the same random accesses, driven with nonblocking
+assignments after the rising edge as a unit's flops drive them: 70 % of cycles
+access, a row is written before it is first read, and the rows fall in a
+window of 64 that moves across every tile. A reference array gives the data of
+every read, and both copies must return it in the cycle after the read. The
+run fails if a read differs or if no read was checked.
+
+``make ram-test`` runs it in ``make test`` and ``make ci``. One run of 40,000
+cycles checks 13,519 reads after 14,457 writes and passes. With the falling
+edge register changed to the rising edge as a trial, 13,412 of the reads fail,
+so the check sees a register that moves the macro access by one cycle.

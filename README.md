@@ -59,7 +59,7 @@ free are granted to best-effort traffic against egress credit.
 | `rtl/` | RTL, bound checkers and `eo_top.f`, the file list of the element |
 | `doc/` | Interface specification, engine algorithm, credit scheduler design, verification plan, proofs, review record |
 | `dv/model/` | Python reference models and the case generator |
-| `dv/tb/` | Top-level testbench, the schedule unit testbench (`engine/`) and the credit scheduler testbench (`sched/`) |
+| `dv/tb/` | Top-level testbench, the schedule unit testbench (`engine/`), the credit scheduler testbench (`sched/`) and the macro RAM wrapper testbench (`ram/`) |
 | `dv/tests/cases/` | Top-level case definitions |
 | `dv/formal/` | SymbiYosys proofs and the mutant equivalence proofs |
 | `dv/gls/` | Gate-level reset testbench, macro simulation models and the `make gls` rules |
@@ -84,7 +84,7 @@ reported without failing the run, and each of them is a known issue below.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the element at production and proof size, and a check that every `.sv` file under `rtl/` and `rtl/adapter/` equals the `verible-verilog-format` output with `rtl/verible.flags` |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make test` | Model self-tests with targets 2 and 3 on the reference model, the schedule unit testbench, the credit scheduler testbench, the top-level cases and `make fa-model-test` |
+| `make test` | Model self-tests with targets 2 and 3 on the reference model, the schedule unit testbench, the credit scheduler testbench, the macro RAM wrapper testbench (`make ram-test`), the top-level cases and `make fa-model-test` |
 | `make fa-model-test` | The fabric adapter's model self-tests, `make fa-rate-study`, and every adapter case generated and audited on the reference model |
 | `make fa-rate-study` | The adapter's frequency target on the clock recovery model at every rate of the rate table |
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
@@ -431,11 +431,10 @@ finding or a limit of the verification.
 - The run time of `make ci` on an idle machine has not been measured. The
   last clean run took 48 min 46 s with six jobs beside four layouts, over the
   30-minute aim and the 45-minute limit.
-- An ABORT that takes effect after the last shadow write but before
-  SHADOW_VALID is set, while ENGINE_STATUS.BUSY still reads 1, is ignored,
-  and the run completes. Section 8 of the interface specification says an
-  abort leaves the shadow not valid, so the two disagree for those few
-  cycles. No test aims at that window.
+- The abort sweep across an engine run's completion (`engine_abort_late`)
+  runs at proof size only. At full size a run can end anywhere in more
+  than 11,000 cycles, and a sweep with one run per abort cycle would take
+  about 10^9 cycles.
 - `make gls` and `make formal-long` were last run before the changes to the
   receive port's gap, the spreader's flush and the credit scheduler's start
   diagonal, and have not been run since. `make gls` now also takes the
