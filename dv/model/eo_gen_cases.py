@@ -218,6 +218,19 @@ class CaseBuilder:
         """First slot index whose cells reach every port after the enables."""
         return -(-self.worst // model.SLOT_CYCLES) + spare_slots
 
+    def engine_epoch(self):
+        """New epoch with ENGINE_DONE enabled and traffic over two control periods.
+
+        Returns the first traffic slot.
+        """
+        self.new_epoch()
+        self.random_links()
+        self.write(model.REG_INT_ENABLE, model.INT_ENGINE_DONE)
+        self.enable_all()
+        sync = self.traffic_start()
+        self.traffic(sync, sync + 2 * self.sizes.control)
+        return sync
+
     # ------------------------------------------------------------------------
     # Frame positions
     # ------------------------------------------------------------------------

@@ -4,10 +4,9 @@
 
 import numpy as np
 
-from eo_ref_model import (ENGINE_ABORT, ENGINE_DONE, INT_ENGINE_DONE, REG_CAL_STATUS,
-                          REG_ENGINE_CTRL, REG_ENGINE_CYCLES, REG_ENGINE_STATUS,
-                          REG_INT_ENABLE, REG_INT_STATUS, REG_PERM_COUNT, REG_STATUS,
-                          engine_limits)
+from eo_ref_model import (ENGINE_ABORT, ENGINE_DONE, REG_CAL_STATUS, REG_ENGINE_CTRL,
+                          REG_ENGINE_CYCLES, REG_ENGINE_STATUS, REG_INT_STATUS, REG_PERM_COUNT,
+                          REG_STATUS, engine_limits)
 import eo_schedule_model as schedule
 
 SEED = 133
@@ -71,12 +70,7 @@ def build(b):
         sweep_run(b, demand, offset, limits)
 
     # Completed run switched in, so the calendar reaches the pins
-    b.new_epoch()
-    b.random_links()
-    b.write(REG_INT_ENABLE, INT_ENGINE_DONE)
-    b.enable_all()
-    sync = b.traffic_start()
-    b.traffic(sync, sync + 2 * sizes.control)
+    sync = b.engine_epoch()
 
     b.load_demand(demand, label="demand for the completed run")
     start = b.start_engine(label="start without an abort")

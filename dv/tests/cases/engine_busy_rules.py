@@ -2,14 +2,12 @@
 # engine_busy_rules.py : refusals while busy, abort and restart
 # ----------------------------------------------------------------------------
 
-from eo_ref_model import (ACCESS_LIMIT, CAL_WRITE, ENGINE_ABORT, ENGINE_ABORT_LIMIT,
-                          ENGINE_BUSY, ENGINE_CYCLES_ZERO, ENGINE_DONE,
-                          ENGINE_RUN_LIMIT, ENGINE_RUN_MIN, ENGINE_START, FRAME_MODULUS,
-                          INT_ENGINE_DONE, REG_CAL_ACCESS, REG_CAL_DATA, REG_CAL_STATUS,
-                          REG_DEMAND, REG_ENGINE_CTRL, REG_ENGINE_CYCLES,
-                          REG_ENGINE_STATUS, REG_INT_ENABLE, REG_INT_STATUS,
-                          REG_PERM_COUNT, REG_STATUS, REG_SWITCH_CTRL, REG_SWITCH_FRAME,
-                          SWITCH_ARM, SWITCH_COMMIT)
+from eo_ref_model import (ACCESS_LIMIT, CAL_WRITE, ENGINE_ABORT, ENGINE_ABORT_LIMIT, ENGINE_BUSY,
+                          ENGINE_CYCLES_ZERO, ENGINE_DONE, ENGINE_RUN_LIMIT, ENGINE_RUN_MIN,
+                          ENGINE_START, FRAME_MODULUS, REG_CAL_ACCESS, REG_CAL_DATA, REG_CAL_STATUS,
+                          REG_DEMAND, REG_ENGINE_CTRL, REG_ENGINE_CYCLES, REG_ENGINE_STATUS,
+                          REG_INT_STATUS, REG_PERM_COUNT, REG_STATUS, REG_SWITCH_CTRL,
+                          REG_SWITCH_FRAME, SWITCH_ARM, SWITCH_COMMIT)
 from eo_schedule_model import directed_case, run
 
 SEED = 124
@@ -25,13 +23,7 @@ def build(b):
     expected = run(demand)
     probe_value = int(demand.flat[PROBE_ENTRY])
 
-    b.new_epoch()
-    b.random_links()
-    b.write(REG_INT_ENABLE, INT_ENGINE_DONE)
-    b.enable_all()
-
-    sync = b.traffic_start()
-    b.traffic(sync, sync + 2 * sizes.control)
+    sync = b.engine_epoch()
 
     b.load_demand(demand, label="single_perm demand")
     b.write(REG_SWITCH_FRAME, (b.frame_of(b.worst) + 64) % FRAME_MODULUS)

@@ -2,9 +2,8 @@
 # engine_full_port.py : one pair in all 1,008 slots from the engine
 # ----------------------------------------------------------------------------
 
-from eo_ref_model import (ENGINE_CYCLES_ZERO, ENGINE_DONE, ENGINE_RUN_LIMIT,
-                          INT_ENGINE_DONE, REG_CAL_STATUS, REG_ENGINE_CYCLES,
-                          REG_ENGINE_STATUS, REG_INT_ENABLE, REG_INT_STATUS,
+from eo_ref_model import (ENGINE_CYCLES_ZERO, ENGINE_DONE, ENGINE_RUN_LIMIT, INT_ENGINE_DONE,
+                          REG_CAL_STATUS, REG_ENGINE_CYCLES, REG_ENGINE_STATUS, REG_INT_STATUS,
                           REG_PERM_COUNT)
 from eo_schedule_model import directed_case, run
 
@@ -19,13 +18,7 @@ def build(b):
     demand = directed_case("full_port")
     expected = run(demand)
 
-    b.new_epoch()
-    b.random_links()
-    b.write(REG_INT_ENABLE, INT_ENGINE_DONE)
-    b.enable_all()
-
-    sync = b.traffic_start()
-    b.traffic(sync, sync + 2 * sizes.control)
+    sync = b.engine_epoch()
 
     # Input 5 to output 9 in every data slot, sparse elsewhere
     b.load_demand(demand, label="full_port demand")

@@ -2,9 +2,8 @@
 # engine_switch.py : random full demand through the engine
 # ----------------------------------------------------------------------------
 
-from eo_ref_model import (ENGINE_CYCLES_ZERO, ENGINE_DONE, ENGINE_RUN_LIMIT,
-                          INT_ENGINE_DONE, REG_CAL_STATUS, REG_ENGINE_CYCLES,
-                          REG_ENGINE_STATUS, REG_INT_ENABLE, REG_INT_STATUS,
+from eo_ref_model import (ENGINE_CYCLES_ZERO, ENGINE_DONE, ENGINE_RUN_LIMIT, INT_ENGINE_DONE,
+                          REG_CAL_STATUS, REG_ENGINE_CYCLES, REG_ENGINE_STATUS, REG_INT_STATUS,
                           REG_PERM_COUNT, REG_STATUS)
 from eo_schedule_model import random_full_demand, run
 
@@ -20,13 +19,7 @@ def build(b):
     demand = random_full_demand(DEMAND_SEED)
     expected = run(demand)
 
-    b.new_epoch()
-    b.random_links()
-    b.write(REG_INT_ENABLE, INT_ENGINE_DONE)
-    b.enable_all()
-
-    sync = b.traffic_start()
-    b.traffic(sync, sync + 2 * sizes.control)
+    sync = b.engine_epoch()
     b.check_cycles(0, (sync + 2 * sizes.control + 8) * 8 - 1)
 
     # Engine run
