@@ -13,7 +13,9 @@ synthesis found one in the timer distribution (SY). A review of the
 redesigned decomposition found five faults in its text (RE), and a review of
 the credit scheduler's specification found five more (RC). A review before
 release found one more in the credit scheduler's specification (RC-6), three
-in the design and its checkers, and one in the layout constraints (RR). Every finding
+in the design and its checkers, one in the layout constraints, and, with the
+layouts under those constraints, one in the engine's specification and two
+in the design (RR). Every finding
 below is a concrete case that broke the plan or the design. The fix is now
 part of the specification, and the last column names the test or run that
 covers it.
@@ -139,4 +141,15 @@ RR-4  Unit layouts gave every port 750 ps outside, so a    High     Each unit-to
       the reset tree was timed by no run                            through logic, 100 ps for skew and wire), the
                                                                     reset carries 250 ps for its tree, and unit
                                                                     outputs hold 30 ps for 0 ps input minimums
+RR-5  An ABORT after the last shadow write finds BUSY      Medium   A run completes in the cycle of its last       ``engine_abort_late`` (proof
+      still 1 while the commit waits, but the run has               shadow write. An abort after that cycle has no size, 462 abort offsets)
+      completed, and section 8 said an abort leaves the             effect, and software reads DONE to learn the
+      shadow not valid                                              outcome
+RR-6  The engine's busy, a compare of its state, reaches   High     Busy is a flop loaded from the sequencer's     ``make pnr UNIT=eo_csr``,
+      the calendar store through the register unit's                next state, so it leaves the schedule unit     ``make formal`` (engine tasks)
+      access decision, three units in one cycle, and the            straight from a register
+      register unit's layout missed setup by 564 ps
+RR-7  The bank macros' clock lags the calendar store's     Medium   The store registers its macro inputs on the    ``make pnr
+      flops by about 130 ps at the fast corner, and hold            falling edge (FALLING_INPUT of eo_ram_sp), so  UNIT=eo_calendar_store``,
+      at the macro pins missed by 16.9 ps after routing             hold there has half a period                   ``make ram-test``
 ===== ==================================================== ======== ============================================== ===============================
