@@ -1854,9 +1854,9 @@ the other two.
 --------------------
 
 The RTL runs of section 4 never take the macro branch of the RAM wrappers.
-The six top-level cases with a proof-size build (``basic``, ``interrupts``,
-``be_frame_load``, ``be_starvation``, ``gap_race`` and ``rst_n_short``)
-therefore first run on the RTL built with ``EO_ASAP7_MACROS`` and the macro
+The seven top-level cases with a proof-size build (``basic``,
+``interrupts``, ``be_frame_load``, ``be_starvation``, ``gap_race``,
+``rst_n_short`` and ``engine_abort_late``) therefore first run on the RTL built with ``EO_ASAP7_MACROS`` and the macro
 models of section 12.1, with every bound checker in place. A fault of a
 wrapper or a model shows up there and is not mistaken for a netlist fault.
 
@@ -1892,33 +1892,35 @@ and must report unknown control outputs, which shows that the check can fail.
 12.4 Results
 ------------
 
-The results of ``make gls`` are given in the following table.
+The results of ``make gls`` are given in the following table. Every case ran
+on the RTL with macros and on the netlist with seeds 1 to 5, and every run
+gave the same reserved cell count.
 
-================================ ========= ====== ==========================================
-Run                              Tool      Result Figures
-================================ ========= ====== ==========================================
-Proof-size netlist               Yosys     Built  86,726 cells, 20,723 flops, 24 macros
-``basic``, RTL with macros       Verilator Pass   72 reserved cells, latency 48 cycles
-``interrupts``, RTL with macros  Verilator Pass   473 reserved cells, latency 48 cycles,
-                                                  20 ``irq`` checks
-``be_frame_load``, RTL, macros   Verilator Pass   44 reserved cells, latency 48 cycles
-``basic`` on the netlist         Verilator Pass   Seeds 1 to 5, 72 reserved cells,
-                                                  latency 48 cycles
-``interrupts`` on the netlist    Verilator Pass   Seeds 1 to 5, 473 reserved cells,
-                                                  latency 48 cycles, 20 ``irq`` checks
-``be_frame_load`` on the netlist Verilator Pass   Seeds 1 to 5, 44 reserved cells,
-                                                  latency 48 cycles
-Reset of 1 cycle from X          Icarus    Pass   Control outputs known and idle
-                                                  ``tx_data`` zero in all 1,012 cycles,
-                                                  three reads exact
-Reset of 8 cycles from X         Icarus    Pass   As for 1 cycle
-No reset                         Icarus    Pass   Control outputs X in all 1,102 cycles,
-                                                  as required of this run
-================================ ========= ====== ==========================================
+================================== ========= ====== ========================================
+Run                                Tool      Result Figures
+================================== ========= ====== ========================================
+Proof-size netlist                 Yosys     Built  86,840 cells, 20,736 flops, 24 macros
+``basic``                          Verilator Pass   72 reserved cells, latency 48 cycles
+``interrupts``                     Verilator Pass   473 reserved cells, latency 48 cycles,
+                                                    20 ``irq`` checks
+``be_frame_load``                  Verilator Pass   44 reserved cells, latency 48 cycles
+``be_starvation``                  Verilator Pass   1,599 reserved cells, latency 48 cycles
+``gap_race``                       Verilator Pass   349 reserved cells, latency 48 cycles
+``rst_n_short``                    Verilator Pass   150 reserved cells, latency 48 cycles
+``engine_abort_late``              Verilator Pass   63 reserved cells, latency 48 cycles,
+                                                    1,451,976 cycles
+Reset of 1 cycle from X            Icarus    Pass   Control outputs known and idle
+                                                    ``tx_data`` zero in all 1,012 cycles,
+                                                    three reads exact
+Reset of 8 cycles from X           Icarus    Pass   As for 1 cycle
+No reset                           Icarus    Pass   Control outputs X in all 1,102 cycles,
+                                                    as required of this run
+================================== ========= ====== ========================================
 
-A clean ``make -j2 gls`` took 15 minutes on a loaded machine, of which the
-synthesis took 7 and the netlist testbench build 7, so it is not part of
-``make ci``.
+``make -k -j3 gls`` closed with 45 passed, 0 failed on the RTL of the engine's
+registered busy flag. It shared the machine with layouts and proofs and took
+about an hour, most of it the five netlist runs of ``engine_abort_late``, so
+it is not part of ``make ci``.
 
 No RTL fault was found. The first netlist build in Verilator used the PDK's
 UDP flops and failed both cases, with the second beat of every switched cell

@@ -124,8 +124,8 @@ named in each row. Targets are the element's requirements.
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +898.9 ps, credit count to credit pool in the credit scheduler (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 1,515,452 cells (222,162 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +772.8 ps, best-effort reset to credit pool in the credit scheduler (no wire load) | `make synth` |
-| Proof-size netlist, top-level cases | pass against the reference model's expectation files | the three proof-size cases `basic`, `interrupts` and `be_frame_load` passed on the netlist from five random starting states each, every reserved cell at 48 cycles. Not run again since the receive port, spreader and credit scheduler changes, nor on the newer proof-size cases | `make gls` |
-| Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero, on the netlist before the same changes | `make gls` |
+| Proof-size netlist, top-level cases | pass against the reference model's expectation files | the seven proof-size cases passed on the RTL with macro models and on the netlist from five random starting states each, every reserved cell at 48 cycles | `make gls` |
+| Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,509 of 1,515 lines, 7 points excluded with reasons), over 36 full-size and 6 proof-size cases and 56 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (704 of 709 arms), cover points 9 of 9 | `make coverage` |
