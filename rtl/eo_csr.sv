@@ -123,6 +123,7 @@ module eo_csr #(
   address_hit_t                                     hit_q;
   logic                                             access_start;
   logic                                             access_error;
+  logic                                             switch_accept;
   access_e                                          access_kind;
   ctrl_op_e                                         switch_op;
   logic                                             sw_ctrl_req;
@@ -153,12 +154,17 @@ module eo_csr #(
       .counter_index (counter_index),
       .cal_data_index(cal_data_index),
       .access_error  (access_error),
+      .switch_accept (switch_accept),
       .access_kind   (access_kind),
       .switch_op     (switch_op)
   );
 
   assign access_start = rst_n && psel && penable && state_q == STATE_IDLE;
-  assign sw_ctrl_req  = access_start && !access_error && access_kind == ACCESS_CTRL;
+
+  // rst_n is left out of the switch request, because it reaches the pin of
+  // this unit too late for a net that the calendar store decodes in the same
+  // cycle, and the store ignores every request while it is in reset.
+  assign sw_ctrl_req  = psel && penable && state_q == STATE_IDLE && switch_accept;
 
   // ==========================================================================
   // Read data

@@ -28,6 +28,8 @@ module eo_csr_checker #(
     input logic [INTERRUPTS-1:0] int_enable,
 
     // Calendar and engine handshakes
+    input logic       switch_req,
+    input logic       switch_decided,
     input logic       ctrl_req,
     input logic       ctrl_ack,
     input logic       ctrl_error,
@@ -163,6 +165,10 @@ module eo_csr_checker #(
     cal_fields_q    <= cal_fields;
     demand_fields_q <= demand_fields;
   end
+
+  // The switch request keeps the general access decision
+  a_switch_request :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_req == switch_decided);
 
   ctrl_ack_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> ctrl_ack == $past(
@@ -320,6 +326,8 @@ bind eo_csr eo_csr_checker #(
     .irq              (irq),
     .int_status       (int_status),
     .int_enable       (int_enable),
+    .switch_req       (sw_ctrl_req),
+    .switch_decided   (access_start && !access_error && access_kind == eo_csr_pkg::ACCESS_CTRL),
     .ctrl_req         (ctrl_req),
     .ctrl_ack         (calendar.ctrl_ack),
     .ctrl_error       (calendar.ctrl_error),

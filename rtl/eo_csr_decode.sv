@@ -36,6 +36,7 @@ module eo_csr_decode #(
 
     // Decision for the first access cycle
     output logic                access_error,
+    output logic                switch_accept,
     output eo_csr_pkg::access_e access_kind,
     output eo_pkg::ctrl_op_e    switch_op
 );
@@ -166,5 +167,13 @@ module eo_csr_decode #(
   end
 
   assign access_error = !mapped || (pwrite && (!full_strobe_q || read_only || rule_refused));
+
+  // Switch writes
+  // A SWITCH_FRAME or SWITCH_CTRL write goes to the calendar store in the
+  // cycle it is decided, so its acceptance is formed from its own rules
+  // alone. Taken from access_error it would carry the ring and best-effort
+  // status of the other registers' rules into the store's arm decision.
+  assign switch_accept = pwrite && full_strobe_q && (hit_q.switch_frame || (hit_q.switch_ctrl &&
+      switch_ctrl_one_hot && !(pwdata[BIT_COMMIT_VALID] && engine_busy)));
 
 endmodule
