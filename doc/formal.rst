@@ -513,47 +513,51 @@ is not part of ``make ci``, because its proofs take from several minutes to
 over an hour each. Both must be run from the repository root, and both print
 the run time of every proof.
 
-The results below were measured on 8 cores shared with layout, simulation
-and other proof jobs. ``make formal`` ran with two jobs, as ``make ci`` runs
-it, at a load average of 5 to 12, and took 612 s. An earlier run with one job
-at a load average of 13 to 27 took 2,265 s, without task small_over_second.
-The proofs of ``make formal-long`` ran as single sby runs of the same tasks
-into ``build/formal``, up to three at a time, at a load average of 4 to 27.
-The payload_frame row comes from a copy of the task with the same script and
-depth. The engine tasks were run last, after the harness host was allowed to
-leave the first cycle of the idle-start tasks without access, and times of
-earlier runs of the idle-start tasks are in parentheses.
+The results below were measured on 8 cores shared with layouts, simulation
+and other proof jobs, on the RTL with the engine's registered busy flag.
+``make formal`` ran inside a ``make ci`` with three jobs. The proofs of
+``make formal-long`` ran two at a time. The idle-start tasks ran after the
+schedule unit checker's idle state took in the engine's sequencer state, and
+the other long tasks ran on the same RTL before that change, which none of
+them reads.
 
 ========================= ====== ========= ========= =====================================
 Proof                     Target Result    Run time  Note
 ========================= ====== ========= ========= =====================================
-calendar                  formal PASS      4 s       Unbounded, k-induction
-switch                    formal PASS      29 s      Unbounded, k-induction at depth 24
-ring                      formal PASS      1 s       Unbounded, k-induction at depth 3
-credit ring               formal PASS      72 s      Unbounded, k-induction at depth 16
-credit counts             formal PASS      278 s     Bounded at depth 40, counts below 8
-receive cells             formal PASS      402 s     Bounded at depth 164
-receive payload           formal PASS      174 s     Bounded at depth 76
-receive                   long   PASS      3,997 s   Bounded at depth 164, 1,463 s of
-payload_frame                                        solver time
-engine over               formal PASS      45 s      Whole demand error run
-engine table              long   PASS      1,173 s   Whole first run, six fixed demands
-engine small              long   PASS      367 s     Whole first run, free demand, two
+calendar                  formal PASS      10 s      Unbounded, k-induction
+switch                    formal PASS      78 s      Unbounded, k-induction at depth 24
+ring                      formal PASS      4 s       Unbounded, k-induction at depth 3
+credit ring               formal PASS      211 s     Unbounded, k-induction at depth 16
+credit counts             formal PASS      1,087 s   Bounded at depth 40, counts below 8
+receive cells             formal PASS      1,068 s   Bounded at depth 164
+receive payload           formal PASS      639 s     Bounded at depth 76
+receive                   long   PASS      1,351 s   Bounded at depth 164
+payload_frame
+engine over               formal PASS      94 s      Whole demand error run
+engine table              long   PASS      938 s     Whole first run, six fixed demands
+engine small              long   PASS      309 s     Whole first run, free demand, two
                                                      ports
-engine small_over         formal PASS      126 s     Whole run from a fixed demand,
+engine small_over         formal PASS      343 s     Whole run from a fixed demand,
                                                      then a whole free demand error run
-engine over_after         formal PASS      60 s      Fixed demand error run, then a
+engine over_after         formal PASS      103 s     Fixed demand error run, then a
                                                      whole free demand error run
-engine small_second       long   PASS      878 s     Whole run from the idle state,
-                                           (637 s,   free demand within C, two ports
-                                           1,399 s)
-engine small_over_second  formal PASS      6 s       Whole demand error run from the
-                                           (5 s)     idle state, two ports
-engine over_second        long   PASS      137 s     Whole demand error run from the
-                                           (192 s)   idle state, four ports
-credit grants             long   PASS      993 s     Bounded at depth 29, 16-bit counts,
+engine small_second       long   PASS      6,153 s   Whole run from the idle state,
+                                                     free demand within C, two ports
+engine small_over_second  formal PASS      13 s      Whole demand error run from the
+                                                     idle state, two ports
+engine over_second        long   PASS      1,712 s   Whole demand error run from the
+                                                     idle state, four ports
+credit grants             long   PASS      1,329 s   Bounded at depth 29, 16-bit counts,
                                                      timeout 3,600 s
 ========================= ====== ========= ========= =====================================
+
+With busy a flop of its own, the three idle-start tasks first failed at
+step 2 on ``a_idle_again``. Their free first state had busy low and the
+sequencer in a running state, which no run after reset can reach. The idle
+state of the schedule unit checker (``registers_idle``) now includes the
+sequencer's idle state, so the tasks assume and assert it, and
+``a_idle_registers`` checks in simulation that a low busy means an idle
+sequencer.
 
 A first version of the ring proof, which kept the checker's model of all 64
 entries and tied every entry to the RAM, did not finish a single induction

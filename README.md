@@ -129,7 +129,7 @@ named in each row. Targets are the element's requirements.
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,509 of 1,515 lines, 7 points excluded with reasons), over 36 full-size and 6 proof-size cases and 56 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (704 of 709 arms), cover points 9 of 9 | `make coverage` |
-| Proofs at proof size | every property proved | `make formal`: 11 of 11 pass (calendar, switch, ring and credit ring unbounded, 7 bounded, receive cells over a whole frame, two-port demand error runs from the idle state), `receive:cells` the longest at 810 s in `make ci` on a shared machine. `make formal-long` tasks, each run alone before the start diagonal and spreader changes and not run since: 6 of 6 pass (engine table and small over a whole first run, engine small_second and over_second over every run by induction from the idle state, receive payload over a whole frame in 3,997 s, credit grants to depth 29) | `make formal`, `make formal-long` |
+| Proofs at proof size | every property proved | `make formal`: 11 of 11 pass (calendar, switch, ring and credit ring unbounded, 7 bounded, receive cells over a whole frame, two-port demand error runs from the idle state), `credit:counts` the longest at 1,087 s inside a `make ci` beside layouts. `make formal-long`: 6 of 6 pass (engine table and small over a whole first run, engine small_second and over_second over every run by induction from the idle state, receive payload over a whole frame in 1,351 s, credit grants to depth 29), engine small_second the longest at 6,153 s on a shared machine | `make formal`, `make formal-long` |
 | `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 48 min 46 s for a clean `.ci/run` with 6 jobs and 314 passed, 0 failed, while four layouts shared the machine (load average about 15). Not measured on an idle machine | `.ci/run` |
 
 ## Worst paths after synthesis
@@ -435,10 +435,6 @@ finding or a limit of the verification.
   runs at proof size only. At full size a run can end anywhere in more
   than 11,000 cycles, and a sweep with one run per abort cycle would take
   about 10^9 cycles.
-- `make gls` and `make formal-long` were last run before the changes to the
-  receive port's gap, the spreader's flush and the credit scheduler's start
-  diagonal, and have not been run since. `make gls` now also takes the
-  three newer proof-size cases.
 - The top-level round-robin check counts a pair only inside the check
   windows of a case and only when the testbench can show it requested, and
   it checks the bound over frames alone. `be_starvation` and
