@@ -286,50 +286,42 @@ detailed router and no negative setup or hold slack at either corner.
 `make pnr` prints these rows with `syn/pnr/table.awk` from the result of
 each block. Slack is in picoseconds, and cells exclude fillers and taps. The
 run time is the flow's own, summed over its steps, on an 8-core machine
-shared with other layouts and a `make ci` run, with two to four threads
-each. Every row was laid out from the RTL of this release.
+shared with other layouts, proofs and simulations. Every block passes. The
+register unit, the calendar store and the schedule unit were laid out from
+the RTL of this release. The other five were laid out from earlier RTL, and
+the unit netlists and port budgets that the cut gives for them from this
+release are the same file for file.
 
 | Block | Ports | Cells | Macros | Every net routed | DRC violations | WC setup | WC hold | BC setup | BC hold | Run time (min) | Passes |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `eo_frame_timer` | 8 | 371 | 0 | yes | 0 | +16.8 | +76.1 | +115.3 | +30.9 | 11 | yes |
+| `eo_calendar_store` | 8 | 6,526 | 8 | yes | 0 | +29.0 | +118.5 | +172.8 | +53.7 | 65 | yes |
 | `eo_tx_port` | 8 | 4,227 | 0 | yes | 0 | +169.2 | +37.2 | +242.4 | +19.1 | 57 | yes |
 | `eo_rx_port` | 8 | 5,340 | 6 | yes | 0 | +98.4 | +45.2 | +204.3 | +19.2 | 47 | yes |
 | `eo_crossbar` | 4 | 16,341 | 0 | yes | 0 | +136.8 | +35.1 | +226.3 | +17.5 | 87 | yes |
-| `eo_csr` | 8 | 20,064 | 0 | yes | 0 | -563.7 | +85.2 | -311.4 | +38.0 | 99 | no |
-| `eo_schedule_unit` | 8 | 23,822 | 0 | yes | 0 | +121.3 | +79.7 | +215.5 | +35.9 | 141 | yes |
+| `eo_csr` | 8 | 20,394 | 0 | yes | 0 | +114.6 | +74.4 | +215.3 | +36.1 | 59 | yes |
+| `eo_schedule_unit` | 8 | 23,881 | 0 | yes | 0 | +115.8 | +81.2 | +216.3 | +36.9 | 84 | yes |
 | `eo_credit_scheduler` | 4 | 19,821 | 0 | yes | 0 | +106.9 | +69.8 | +211.3 | +35.4 | 99 | yes |
 
-The register unit misses setup at both corners on four outputs to the
-calendar store, listed in the following table. Every failing path starts at
-`engine.busy`, the schedule unit's busy flag, which is a compare of its
-sequencer state and therefore a late net. It runs through the register
-unit's access decision into `calendar.ctrl_req` and `calendar.ctrl_op`, or
-straight into `calendar.engine_busy`, which are late nets too, so the
-budgets leave the register unit -100 ps for that path before any logic.
-The path crosses three units in one cycle. In the assembled eight-port
-element before placement it meets with the other unit-to-unit paths, whose
-worst slack is +1,069.3 ps (`make synth SYNTH_PORTS=8`). A busy flag
-registered in the schedule unit from the next state of its sequencer would
-make the net early and give the register unit 800 ps on this path. That
-change has not been made.
+A unit that passes a late input through logic to a late output has -100 ps
+for that path by these budgets, so every such path is a design fault that
+the layout of the middle unit reports. The register unit had two, both into
+the calendar store's control request (`calendar.ctrl_req`, `ctrl_op`),
+which the store decodes in the same cycle. The schedule engine's busy flag
+was a compare of its sequencer state and is now a flop loaded from the next
+state. The switch request was taken from the general access decision, whose
+rule multiplexer also carries `ring_empty` from the credit scheduler, and is
+now formed from the switch rules alone, without `rst_n`, which the store
+ignores while it is in reset anyway.
 
-| Endpoint of `eo_csr` | WC slack | BC slack |
-|---|---|---|
-| `calendar.ctrl_op[1]` | -563.7 | -311.4 |
-| `calendar.ctrl_op[0]` | -549.1 | -305.6 |
-| `calendar.ctrl_req` | -542.5 | -305.6 |
-| `calendar.engine_busy` | -293.9 | -189.8 |
-
-The blocks without a result under these budgets are listed in the following
-table with their state.
-
-| Block | State |
-|---|---|
-| `eo_calendar_store` | Not laid out under these budgets. Detailed routing reached 17.3 GB and was stopped by the out-of-memory killer while four other layouts ran. The last layout, under 750 ps on every port, missed hold by 19.0 ps at the fast corner |
-
-The credit scheduler's detailed routing was started again from the global
-route of its own run after the first attempt was stopped to free memory, so
-its run time counts the second attempt only.
+Clock tree synthesis leaves the clock of the calendar store's bank macros
+about 130 ps behind the store's own flops at the fast corner. The hold
+buffers that the repair places on the paths into the macro pins after global
+routing fell 16.9 ps short once the nets were routed, so the store registers
+its macro inputs on the falling edge (`FALLING_INPUT` of `eo_ram_sp`), which
+gives hold at the macro pins half a period and leaves every access in the
+same cycle. The calendar store's detailed routing peaks at about 19 GB, so it
+was started only once no other layout was in its own detailed routing.
 
 ## Fabric adapter
 
@@ -363,17 +355,6 @@ finding or a limit of the verification.
   that baseline. The output then keeps one credit fewer for each such cell
   until its next BE_RESET, as section 12 of the interface specification
   states.
-- Release 1.0 of the element is not made yet, because `make pnr` does not
-  pass for every unit under the port budgets. The register unit misses
-  setup by 563.7 ps at the slow corner and 311.4 ps at the fast one, on the
-  schedule unit's busy flag to the calendar store, a path that crosses
-  three units in one cycle (see Layout). The calendar store has not been
-  laid out under these budgets, because its detailed routing needs about
-  17 GB and was stopped by the out-of-memory killer while other layouts
-  shared the 24 GB machine. Its last layout, under the former budget of
-  750 ps on every port, routed clean and missed hold by 19.0 ps at the fast
-  corner. The frame timer, the receive and transmit ports, the crossbar, the
-  schedule unit and the credit scheduler pass.
 - The element is laid out only unit by unit. The port budgets of
   `syn/pnr/pnr.sdc` add up to the period on every unit-to-unit path, but
   they rest on two allowances that no layout measures: 100 ps for clock
