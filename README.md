@@ -127,8 +127,8 @@ named in each row. Targets are the element's requirements.
 | Proof-size netlist, top-level cases | pass against the reference model's expectation files | the seven proof-size cases passed on the RTL with macro models and on the netlist from five random starting states each, every reserved cell at 48 cycles | `make gls` |
 | Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
-| RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.6 % (1,509 of 1,515 lines, 7 points excluded with reasons), over 36 full-size and 6 proof-size cases and 56 unit testbench runs | `make coverage` |
-| RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.3 % (704 of 709 arms), cover points 9 of 9 | `make coverage` |
+| RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.8 % (1,511 of 1,514 lines, 8 points excluded with reasons), over 36 full-size and 7 proof-size cases and 56 unit testbench runs | `make coverage` |
+| RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.4 % (716 of 720 arms), cover points 9 of 9 | `make coverage` |
 | Proofs at proof size | every property proved | `make formal`: 11 of 11 pass (calendar, switch, ring and credit ring unbounded, 7 bounded, receive cells over a whole frame, two-port demand error runs from the idle state), `credit:counts` the longest at 1,087 s inside a `make ci` beside layouts. `make formal-long`: 6 of 6 pass (engine table and small over a whole first run, engine small_second and over_second over every run by induction from the idle state, receive payload over a whole frame in 1,351 s, credit grants to depth 29), engine small_second the longest at 6,153 s on a shared machine | `make formal`, `make formal-long` |
 | `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 48 min 46 s for a clean `.ci/run` with 6 jobs and 314 passed, 0 failed, while four layouts shared the machine (load average about 15). Not measured on an idle machine | `.ci/run` |
 
