@@ -130,7 +130,7 @@ named in each row. Targets are the element's requirements.
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.8 % (1,511 of 1,514 lines, 8 points excluded with reasons), over 36 full-size and 7 proof-size cases and 56 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.4 % (716 of 720 arms), cover points 9 of 9 | `make coverage` |
 | Proofs at proof size | every property proved | `make formal`: 11 of 11 pass (calendar, switch, ring and credit ring unbounded, 7 bounded, receive cells over a whole frame, two-port demand error runs from the idle state), `credit:counts` the longest at 1,087 s inside a `make ci` beside layouts. `make formal-long`: 6 of 6 pass (engine table and small over a whole first run, engine small_second and over_second over every run by induction from the idle state, receive payload over a whole frame in 1,351 s, credit grants to depth 29), engine small_second the longest at 6,153 s on a shared machine | `make formal`, `make formal-long` |
-| `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 48 min 46 s for a clean `.ci/run` with 6 jobs and 314 passed, 0 failed, while four layouts shared the machine (load average about 15). Not measured on an idle machine | `.ci/run` |
+| `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 34 min 24 s for a clean `.ci/run` from a fresh checkout on an otherwise idle machine, 316 passed, 0 failed. A run that shared its first half hour with a layout took 50 min 14 s | `.ci/run` |
 
 ## Worst paths after synthesis
 
@@ -371,6 +371,11 @@ finding or a limit of the verification.
   near an event against a range rather than one value (18 of 64 reads in
   `be_port_reset`, where two grants cannot be seen at the pins). Counter
   wrap is not reached in any case.
+- The calendar store's falling-edge macro input register is simulated only
+  in the RAM wrapper testbench (`make ram-test`). No top-level case builds
+  the calendar with macros, because the proof-size calendar is below the
+  macro threshold and the full-size cases run on the behavioural banks, and
+  the gate-level runs are at proof size.
 - Gate-level simulation covers the proof-size netlist only. It is
   zero-delay, the bound checkers are not part of it, and the Verilator build
   simulates the flops with the models of `dv/gls/asap7_flops.v`, because
@@ -409,9 +414,9 @@ finding or a limit of the verification.
   (M30, a reset value of the grant port field, and M33, the residual that a
   DEMAND write leaves in the pair RAM). Neither value can reach a pin, but
   neither is proved equivalent.
-- The run time of `make ci` on an idle machine has not been measured. The
-  last clean run took 48 min 46 s with six jobs beside four layouts, over the
-  30-minute aim and the 45-minute limit.
+- `make ci` takes 34 min 24 s on an idle 8-core machine from a fresh
+  checkout, over the half-hour aim for a run with coverage, proofs and
+  mutants and under the 45-minute limit.
 - The abort sweep across an engine run's completion (`engine_abort_late`)
   runs at proof size only. At full size a run can end anywhere in more
   than 11,000 cycles, and a sweep with one run per abort cycle would take
