@@ -44,8 +44,8 @@ module eo_schedule_unit_checker #(
 
   always_ff @(posedge clk) busy_q <= rst_n && busy;
 
-  assign registers_idle = sequence_idle && check_idle && search_idle && !check_reading && !check_data &&
-      !check_stuff && !pair_load && !level_valid && !fifo_stored && spreader_idle &&
+  assign registers_idle = sequence_idle && check_idle && search_idle && !check_reading &&
+      !check_data && !check_stuff && !pair_load && !level_valid && !fifo_stored && spreader_idle &&
       !spreader_valid;
 
 `ifndef FORMAL
