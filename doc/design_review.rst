@@ -52,7 +52,7 @@ DR-9  Lowest-index walk-back scatters input 0's            Medium   Power-of-two
                                                                     The search takes the path that gains most      ``make spacing``
                                                                     wanted pairs, then the lower row and column    (model, 98.692 %)
 DR-10 Eight-port element over 40,000 cells                 Medium   Layout runs whole only under 40,000 cells,     ``make synth SYNTH_PORTS=8``
-                                                                    otherwise unit by unit, each unit at eight     (196,858 cells), ``make pnr``
+                                                                    otherwise unit by unit, each unit at eight     (197,454 cells), ``make pnr``
                                                                     ports or, past 40,000 cells, at four           (unit by unit)
 DR-11 Counter read meets its flush and steps back or       Low      Read forwarded the flushed value               Counter checker assertions
       counts twice                                                                                                 in every case,

@@ -120,8 +120,8 @@ named in each row. Targets are the element's requirements.
 | Engine cycles, full 32 x 32 demand | at most 4,000,000 | at most 30,478 from start to the last shadow write (seeds 1 to 10), 29,052 to 30,857 over 200 matrices | `make engine-test`, `make engine-spacing` |
 | Connections with no gap above 2 x 1,008 / k | at least 95 % over 200 random full matrices | 98.692 % (202,121 of 204,800) on the RTL engine and on the reference model, misses listed per row | `make engine-spacing` (RTL), `make spacing` (model) |
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.70 % (48,240 cells in 48,384 free pairs over three frames, every input backlogged) | `make test` (case `be_half_calendar`) |
-| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 196,858 cells (41,438 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
-| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +898.9 ps, credit count to credit pool in the credit scheduler (no wire load) | `make synth SYNTH_PORTS=8` |
+| Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 197,454 cells (41,572 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
+| Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +630.2 ps, GRANT_LEAD to the calendar store's falling-edge macro address register (no wire load) | `make synth SYNTH_PORTS=8` |
 | Full-size element after synthesis | reported | 1,515,452 cells (222,162 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +772.8 ps, best-effort reset to credit pool in the credit scheduler (no wire load) | `make synth` |
 | Proof-size netlist, top-level cases | pass against the reference model's expectation files | the seven proof-size cases passed on the RTL with macro models and on the netlist from five random starting states each, every reserved cell at 48 cycles | `make gls` |
@@ -147,19 +147,23 @@ SYNTH_PORTS=8`) are listed in the following table. They were taken at
 Every input and output of the element, `rst_n` included, carries a maximum
 external delay of 750 ps (30 % of the period) and a minimum of 0 ps, with no
 exception. The reset net is buffered only at placement, so it is ideal here.
+Every one of the ten ends at the calendar store's falling-edge macro
+address register, which leaves half a period for the scheduler read
+address (timer position plus GRANT_LEAD). The worst path from `rst_n` has
++837.2 ps (to `pslverr`), and the worst hold path +2.3 ps.
 
 | Slack (ps) | Start | End |
 |---|---|---|
-| +841.4 | `rst_n` | `pslverr` |
-| +898.9 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[96]` |
-| +898.9 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[105]` |
-| +899.1 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[102]` |
-| +903.0 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[107]` |
-| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[106]` |
-| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[101]` |
-| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[99]` |
-| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[103]` |
-| +903.7 | `u_scheduler/credit_count[96]` | `u_scheduler/pool_q[100]` |
+| +630.2 | `u_csr/calendar.grant_lead[2]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[8]` |
+| +631.5 | `u_csr/calendar.grant_lead[2]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[8]` |
+| +643.7 | `u_csr/calendar.grant_lead[2]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[9]` |
+| +644.5 | `u_csr/calendar.grant_lead[2]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[9]` |
+| +650.9 | `u_csr/calendar.grant_lead[2]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[7]` |
+| +652.1 | `u_csr/calendar.grant_lead[2]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[7]` |
+| +694.1 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[5]` |
+| +695.4 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[5]` |
+| +712.5 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[6]` |
+| +713.7 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[6]` |
 
 The ten worst setup paths of the full-size element (`make synth`) are
 listed in the following table. Every one of them ends in the credit pool of
@@ -187,14 +191,14 @@ Macros are counted with the cells.
 | Unit | Cells, 8 ports | Flops, 8 ports | Cells, 32 ports | Flops, 32 ports | Macros, 32 ports |
 |---|---|---|---|---|---|
 | Crossbar (`u_crossbar`) | 40,329 | 6,326 | 634,000 | 49,944 | 0 |
-| Credit scheduler (`u_scheduler`) | 54,211 | 8,873 | 318,068 | 50,675 | 3 |
-| Schedule unit (`u_schedule`) | 26,813 | 4,046 | 317,701 | 44,040 | 0 |
-| Receive ports (`u_rx`) | 28,185 | 7,842 | 112,547 | 31,368 | 192 |
+| Credit scheduler (`u_scheduler`) | 54,534 | 8,876 | 318,068 | 50,675 | 3 |
+| Schedule unit (`u_schedule`) | 26,894 | 4,057 | 317,701 | 44,040 | 0 |
+| Receive ports (`u_rx`) | 28,083 | 7,842 | 112,547 | 31,368 | 192 |
 | Transmit ports (`u_tx`) | 23,698 | 10,434 | 94,600 | 41,736 | 0 |
-| Registers and counters (`u_csr`) | 20,556 | 3,541 | 30,291 | 3,591 | 7 |
-| Calendar store (`u_calendar`) | 2,839 | 347 | 8,018 | 779 | 8 |
+| Registers and counters (`u_csr`) | 20,730 | 3,541 | 30,291 | 3,591 | 7 |
+| Calendar store (`u_calendar`) | 2,959 | 467 | 8,018 | 779 | 8 |
 | Frame timer (`u_timer`) | 227 | 29 | 227 | 29 | 0 |
-| Element | 196,858 | 41,438 | 1,515,452 | 222,162 | 210 |
+| Element | 197,454 | 41,572 | 1,515,452 | 222,162 | 210 |
 
 ## Layout
 
@@ -216,13 +220,13 @@ over the modules of each unit.
 | Unit | Instance | Cells at 8 ports | Laid out |
 |---|---|---|---|
 | `eo_frame_timer` | `u_timer` | 227 | whole, 8 ports |
-| `eo_calendar_store` | `u_calendar` | 2,839 and 8 `fakeram7_256x256` | whole, 8 ports |
+| `eo_calendar_store` | `u_calendar` | 2,959 and 8 `fakeram7_256x256` | whole, 8 ports |
 | `eo_tx_port` | `u_tx.g_port[0].u_port` | 2,955 (bank 23,698) | one port of 8 |
-| `eo_rx_port` | `u_rx.g_port[0].u_port` | 3,509 and 6 `fakeregfile_32x46` (bank 28,185 and 48 macros) | one port of 8 |
+| `eo_rx_port` | `u_rx.g_port[0].u_port` | 3,533 and 6 `fakeregfile_32x46` (bank 28,083 and 48 macros) | one port of 8 |
 | `eo_crossbar` | `u_crossbar` | 40,329 | whole, 4 ports |
-| `eo_csr` | `u_csr` | 20,556 | whole, 8 ports |
-| `eo_schedule_unit` | `u_schedule` | 26,813 | whole, 8 ports |
-| `eo_credit_scheduler` | `u_scheduler` | 54,211 | whole, 4 ports |
+| `eo_csr` | `u_csr` | 20,730 | whole, 8 ports |
+| `eo_schedule_unit` | `u_schedule` | 26,894 | whole, 8 ports |
+| `eo_credit_scheduler` | `u_scheduler` | 54,534 | whole, 4 ports |
 
 The crossbar and the credit scheduler are over 40,000 cells at eight ports,
 so they are laid out at four, the smallest size the crossbar's output tree
