@@ -218,6 +218,15 @@ class CaseBuilder:
         """First slot index whose cells reach every port after the enables."""
         return -(-self.worst // model.SLOT_CYCLES) + spare_slots
 
+    def check_engine_calendar(self):
+        """Arm for the engine's calendar and check its first frame at the pins."""
+        sizes = self.sizes
+        plan, _margin = self.arm_after_engine()
+        first = plan.first_slot
+        last = first + sizes.slots + sizes.control
+        self.traffic(first - 2 * sizes.control, last)
+        self.check(first - sizes.control, last)
+
     def engine_epoch(self):
         """New epoch with ENGINE_DONE enabled and traffic over two control periods.
 

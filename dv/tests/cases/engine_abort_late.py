@@ -80,9 +80,5 @@ def build(b):
     b.read(REG_ENGINE_CYCLES, mask=limits.cycles_zero, value=0)
     b.read(REG_CAL_STATUS, mask=CAL_FIELDS, value=0x04)
 
-    plan, _margin = b.arm_after_engine()
-    first = plan.first_slot
-    last = first + sizes.slots + sizes.control
-    b.traffic(first - 2 * sizes.control, last)
-    b.check(first - sizes.control, last)
+    b.check_engine_calendar()
     b.finish()

@@ -18,7 +18,6 @@ PROBE_ENTRY = 3
 
 
 def build(b):
-    sizes = b.sizes
     demand = directed_case("single_perm")
     expected = run(demand)
     probe_value = int(demand.flat[PROBE_ENTRY])
@@ -62,9 +61,5 @@ def build(b):
     b.read(REG_ENGINE_CYCLES, mask=ENGINE_CYCLES_ZERO, value=0)
     b.read(REG_CAL_STATUS, mask=0x1D, value=0x04)
 
-    plan, _margin = b.arm_after_engine()
-    first = plan.first_slot
-    last = first + sizes.slots + sizes.control
-    b.traffic(first - 2 * sizes.control, last)
-    b.check(first - sizes.control, last)
+    b.check_engine_calendar()
     b.finish()

@@ -14,7 +14,6 @@ STATUS_FIELDS = 0x3F0F
 
 
 def build(b):
-    sizes = b.sizes
     demand = directed_case("full_port")
     expected = run(demand)
 
@@ -30,9 +29,5 @@ def build(b):
     b.read(REG_CAL_STATUS, mask=0x1D, value=0x04)
     b.read(REG_INT_STATUS, mask=0x3E, value=INT_ENGINE_DONE)
 
-    plan, _margin = b.arm_after_engine()
-    first = plan.first_slot
-    last = first + sizes.slots + sizes.control
-    b.traffic(first - 2 * sizes.control, last)
-    b.check(first - sizes.control, last)
+    b.check_engine_calendar()
     b.finish()
