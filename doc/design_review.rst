@@ -100,7 +100,7 @@ RE-4  Cycle bound charged one cycle per shadow row,        Low      Bound taken 
       while a row can wait for its bank                             cycles (1,196 at proof size)                   (ENGINE_CYCLES)
 RE-5  Abort did not say that the permutation FIFO is       Low      An abort empties the FIFO, and BUSY falls      ``make engine-test``
       emptied, so a stale permutation could be spread               once the spreader has stopped                  (``seed3_abort``)
-SY-1  Deskew read address decoded once from the shared     High     Every group of four ports keeps its own timer  ``make synth`` (+772.8 ps at
+SY-1  Deskew read address decoded once from the shared     High     Every group of four ports keeps its own timer  ``make synth`` (+621.9 ps at
       frame timer drives 192 macros, -5,599 ps at full              copy, and RAM pins and wide-bank strobes are   full size before placement)
       size before placement                                         registered one cycle ahead
 RC-1  A BE_RESET of an output with grants in flight sets   Medium   BE_RESET loads CREDIT_INIT less the grants to  ``be_reset_in_flight``,

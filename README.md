@@ -10,6 +10,11 @@ schedule engine turns a 32 x 32 demand matrix into a new calendar, which takes
 effect at a frame boundary chosen by software. Pairs that the calendar leaves
 free are granted to best-effort traffic against egress credit.
 
+This is release 1.0 of the element (tag `v1.0`). Every unit layout passes at
+both corners, the full-size element is synthesized and timed, and the
+proof-size netlist passes the top-level cases and leaves reset from X with
+every control output known.
+
 ```
               +------------------------------------------------------------------------+
  rx_valid --->| eo_rx_bank -----cells-----> eo_crossbar -----switched-----> eo_tx_bank |---> tx_valid
@@ -122,8 +127,8 @@ named in each row. Targets are the element's requirements.
 | Best-effort fill at 50 % reserved load | at least 95 % of free pairs | 99.70 % (48,240 cells in 48,384 free pairs over three frames, every input backlogged) | `make test` (case `be_half_calendar`) |
 | Eight-port element, cells after synthesis | under 40,000 for a whole-element layout | 197,454 cells (41,572 flops), 8 calendar and 48 deskew macros | `make synth SYNTH_PORTS=8` |
 | Eight-port element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +630.2 ps, GRANT_LEAD to the calendar store's falling-edge macro address register (no wire load) | `make synth SYNTH_PORTS=8` |
-| Full-size element after synthesis | reported | 1,515,452 cells (222,162 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
-| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +772.8 ps, best-effort reset to credit pool in the credit scheduler (no wire load) | `make synth` |
+| Full-size element after synthesis | reported | 1,517,781 cells (222,586 flops), 8 calendar, 199 deskew and counter, and 3 grant ring macros | `make synth` |
+| Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +621.9 ps, GRANT_LEAD to the calendar store's falling-edge macro address register (no wire load), `rst_n` +835.1 ps, hold +2.3 ps | `make synth` |
 | Proof-size netlist, top-level cases | pass against the reference model's expectation files | the seven proof-size cases passed on the RTL with macro models and on the netlist from five random starting states each, every reserved cell at 48 cycles | `make gls` |
 | Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
 | Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
@@ -137,9 +142,9 @@ named in each row. Targets are the element's requirements.
 Synthesis keeps the hierarchy, and every instance becomes a module of its
 own. ABC maps each module without the arrival times at its inputs, so a path
 that crosses units with logic on both sides can come out slower than in a
-flat netlist. A full-size run takes 74 to 83 minutes on a shared eight-core
-machine, 50 of them in technology mapping, and an eight-port run 11 to 18
-minutes.
+flat netlist. The full-size run of this release took 56 minutes on an
+eight-core machine shared with the eight-port run, 47 of them in Yosys, and
+the eight-port run 12 minutes.
 
 The ten worst setup paths of the eight-port element (`make synth
 SYNTH_PORTS=8`) are listed in the following table. They were taken at
@@ -166,23 +171,23 @@ address (timer position plus GRANT_LEAD). The worst path from `rst_n` has
 | +713.7 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[6]` |
 
 The ten worst setup paths of the full-size element (`make synth`) are
-listed in the following table. Every one of them ends in the credit pool of
-the credit scheduler, and no datapath unit appears among them. They were
-taken with `rst_n` left out of the timing, and the full-size run has not been
-repeated with the constraints above.
+listed in the following table, taken with the same constraints. As at eight
+ports, they end at the calendar store's falling-edge macro address register.
+The worst path from `rst_n` has +835.1 ps (to `pslverr`), and the worst hold
+path +2.3 ps.
 
 | Slack (ps) | Start | End |
 |---|---|---|
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[115]` |
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[116]` |
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[117]` |
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[118]` |
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[119]` |
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[120]` |
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[121]` |
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[122]` |
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[123]` |
-| +772.8 | `u_scheduler/be_reset[7]` | `u_scheduler/pool_q[124]` |
+| +621.9 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[8]` |
+| +623.2 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[8]` |
+| +637.5 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[9]` |
+| +637.5 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[9]` |
+| +665.8 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[7]` |
+| +667.0 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[7]` |
+| +700.2 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[6]` |
+| +700.2 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[6]` |
+| +753.3 | `u_calendar/host.draining` | `u_calendar/g_bank[1].u_ram/g_macro.macro_address[5]` |
+| +760.6 | `u_csr/calendar.grant_lead[0]` | `u_calendar/g_bank[0].u_ram/g_macro.macro_address[5]` |
 
 The cells of each unit, summed over its own modules, are given in the
 following table for both sizes (`make synth SYNTH_PORTS=8`, `make synth`).
@@ -191,14 +196,14 @@ Macros are counted with the cells.
 | Unit | Cells, 8 ports | Flops, 8 ports | Cells, 32 ports | Flops, 32 ports | Macros, 32 ports |
 |---|---|---|---|---|---|
 | Crossbar (`u_crossbar`) | 40,329 | 6,326 | 634,000 | 49,944 | 0 |
-| Credit scheduler (`u_scheduler`) | 54,534 | 8,876 | 318,068 | 50,675 | 3 |
-| Schedule unit (`u_schedule`) | 26,894 | 4,057 | 317,701 | 44,040 | 0 |
-| Receive ports (`u_rx`) | 28,083 | 7,842 | 112,547 | 31,368 | 192 |
+| Credit scheduler (`u_scheduler`) | 54,534 | 8,876 | 317,879 | 50,680 | 3 |
+| Schedule unit (`u_schedule`) | 26,894 | 4,057 | 317,668 | 44,051 | 0 |
+| Receive ports (`u_rx`) | 28,083 | 7,842 | 114,532 | 31,368 | 192 |
 | Transmit ports (`u_tx`) | 23,698 | 10,434 | 94,600 | 41,736 | 0 |
-| Registers and counters (`u_csr`) | 20,730 | 3,541 | 30,291 | 3,591 | 7 |
-| Calendar store (`u_calendar`) | 2,959 | 467 | 8,018 | 779 | 8 |
+| Registers and counters (`u_csr`) | 20,730 | 3,541 | 30,449 | 3,591 | 7 |
+| Calendar store (`u_calendar`) | 2,959 | 467 | 8,426 | 1,187 | 8 |
 | Frame timer (`u_timer`) | 227 | 29 | 227 | 29 | 0 |
-| Element | 197,454 | 41,572 | 1,515,452 | 222,162 | 210 |
+| Element | 197,454 | 41,572 | 1,517,781 | 222,586 | 210 |
 
 ## Layout
 
