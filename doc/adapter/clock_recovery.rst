@@ -181,11 +181,11 @@ read as frequency lock.
 4.5 Holdover
 ------------
 
-The unit keeps for every channel the slot count (frame x SLOTS + slot,
-modulo 2^16) of its last sample. Channel c is checked in every cycle y whose
-local time modulo CHANNELS is c, which is once every eight slots at the
-production size and twice in every slot at the proof size. The check enters
-holdover in cycle y + 1 when all of the following hold:
+The unit keeps for every channel the slot count (frame x SLOTS + slot, modulo
+2^16) of its last sample, taken in cycle x + 1 of that sample. Channel c is
+checked in every cycle y whose local time modulo CHANNELS is c, which is once
+every eight slots at the production size and twice in every slot at the proof
+size. The check enters holdover in cycle y + 1 when all of the following hold:
 
 * the channel is tracking in y + 1,
 * the slot count of y less that of the last sample, modulo 2^16, is at least
@@ -195,12 +195,14 @@ holdover in cycle y + 1 when all of the following hold:
   and
 * no sample of any channel raises a reacquire request in y + 2.
 
-In holdover f_c is held and P_c runs on, the HOLDOVER status is set from
-y + 2, and ``reacquire`` is raised for the channel in y + 2, so the cell of
-the next sample acquires. The interface carries one reacquire request per
-cycle, so a sample's request goes first. A check that a sample or a request
-holds off is not kept, and the channel enters holdover at its next check,
-CHANNELS cycles later, if the conditions then hold.
+In holdover f_c is held and P_c runs on, the HOLDOVER status is set from y +
+2, and ``reacquire`` is raised for the channel in y + 2, so the cell of the
+next sample acquires. HOLDOVER stays set until that acquisition, or until a
+timer load or a cleared OUT_EN stops the channel (section 5.3). The interface
+carries one reacquire request per cycle, so a sample's request goes first. A
+check that a sample or a request holds off is not kept, and the channel enters
+holdover at its next check, CHANNELS cycles later, if the conditions then
+hold.
 
 5 Pipeline
 ==========
@@ -261,11 +263,11 @@ reassembler's next acquisition.
 A timer load in cycle z (the cycle of the load pulse, n + 2 of the Fabric
 Adapter Interface Specification, section 4.2) stops every channel, and OUT_EN
 clear in cycle z stops its channel. The channel is not tracking from z + 1,
-its lock is cleared, and every sample of it presented from z - 7 to z - 1 is
-discarded without a write. A timer load pulses ``unlock`` in z + 1 for every
-channel that was locked. P_c and f_c run on unchanged, and the NCO keeps
-ticking. The reassembler flags the next sample of the channel, whose cell
-acquires.
+its lock and HOLDOVER are cleared, and every sample of it presented from z - 7
+to z - 1 is discarded without a write. A timer load pulses ``unlock`` in z + 1
+for every channel that was locked. P_c and f_c run on unchanged, and the NCO
+keeps ticking. The reassembler flags the next sample of the channel, whose
+cell acquires.
 
 5.4 Order of events
 -------------------
