@@ -780,7 +780,9 @@ cell as UNRESERVED.
 The ingress map gives the channel of each plane's cell in transmit slot t.
 The egress map gives the channel of each plane's cells whose calendar slot is
 t, which is the slot of the element's calendar. Software loads both to match
-the element's calendar. Rows of control slots are never reserved.
+the element's calendar. Rows of control slots are never reserved. A
+reserved entry with a channel at or above CHANNELS, which no accepted write
+leaves but an unwritten row can hold, is read as unreserved.
 
 11.2 Bank access
 ----------------
@@ -826,9 +828,12 @@ second. At the second swap both old banks become writable shadows, marked not
 valid, and SWITCH_DONE is set. A disarm is accepted only while ARMED is 1, and
 in a swap cycle the swap takes precedence.
 
-A timer load moves both read positions. A load while a switch is armed
-disarms it and sets SWITCH_MISSED. A load while it drains swaps the remaining
-map in the load cycle and sets SWITCH_DONE.
+A timer load moves both read positions, and a load of the transmit timer alone
+(section 4.3) moves the ingress read position. Either is a load here. A load
+while a switch is armed disarms it and sets SWITCH_MISSED. A load while it
+drains swaps the remaining map in the load cycle and sets SWITCH_DONE. An arm
+decided in the cycle of a load is accepted, and the load then disarms it and
+sets SWITCH_MISSED.
 
 11.4 Shadow valid
 -----------------
@@ -929,7 +934,9 @@ Address       Name                      Access Fields
 Channels at or above CHANNELS and counter indices without a counter are not
 mapped. MAP_STATUS.ACTIVE_BANK is the ingress map's active bank and
 EGRESS_ACTIVE_BANK the egress map's, which differ only while DRAINING is set.
-LOCK_STATUS.MISMATCHES is the count of mismatches in a row (section 4.2).
+LOCK_STATUS.MISMATCHES is the count of mismatches in a row (section 4.2),
+which is 0 while the lock is in HUNT. ACTIVE_VALID is set once either map has
+become active.
 PLANE_OFFSET.SEEN is set by the first good header in SYNC after ``rst_n`` and
 cleared while RX_EN is clear.
 
