@@ -40,7 +40,8 @@ module eo_fa_slot_maps #(
 
   // Positions are {frame, slot} binary numbers, and both maps read in the
   // same cycle of their slots and present the row two cycles later
-  if ((1 << ROW_ADDR_W) != SLOTS || SLOTS % CONTROL != 0 || CHANNELS > 2 ** CHANNEL_W) begin : g_bad_size
+  if ((1 << ROW_ADDR_W) != SLOTS || SLOTS % CONTROL != 0 ||
+      CHANNELS > 2 ** CHANNEL_W) begin : g_bad_size
     $error("eo_fa_slot_maps: SLOTS, CONTROL or CHANNELS out of range");
   end
 

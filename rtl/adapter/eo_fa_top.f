@@ -25,3 +25,6 @@ rtl/adapter/eo_fa_dpll.sv
 rtl/adapter/eo_fa_playout.sv
 rtl/adapter/eo_fa_csr.sv
 rtl/adapter/eo_fa_top.sv
+rtl/adapter/eo_fa_timer_checker.sv
+rtl/adapter/eo_fa_link_rx_checker.sv
+rtl/adapter/eo_fa_slot_maps_checker.sv

@@ -670,7 +670,7 @@ module eo_fa_receive_tb #(
     if (checked_present < 100 || checked_be_beats < 20 || checked_headers < 200 ||
         checked_events < 4 || checked_loads != 2) begin
       fail($sformatf(
-           "too little checked: %0d cells, %0d best-effort beats, %0d headers, %0d events, %0d loads",
+           "too little checked: %0d cells, %0d beats, %0d headers, %0d events, %0d loads",
            checked_present,
            checked_be_beats,
            checked_headers,
