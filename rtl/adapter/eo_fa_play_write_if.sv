@@ -5,7 +5,8 @@
 // count to acquire_count and the due backlog to 0 from x + 1, and writes the
 // words that pass in x + 1, one lane each. expected and generation hold the
 // check's changes from x + 1. played is the playout's count of the next word
-// to play, read by every check.
+// to play, read by every check. picked and picked_channel report a pick of
+// cycle y in y + 1.
 
 interface eo_fa_play_write_if #(
     parameter int CHANNELS = eo_fa_pkg::NUM_CHANNELS,
@@ -30,6 +31,10 @@ interface eo_fa_play_write_if #(
   logic [  CHANNELS-1:0][GENERATION_W-1:0] generation;
   logic [  CHANNELS-1:0][  WORD_NUM_W-1:0] played;
 
+  // Picks
+  logic                                    picked;
+  logic [ CHANNEL_W-1:0]                   picked_channel;
+
   modport reassembler(
       output write,
       output row,
@@ -40,7 +45,9 @@ interface eo_fa_play_write_if #(
       output acquire_count,
       output expected,
       output generation,
-      input played
+      input played,
+      input picked,
+      input picked_channel
   );
   modport playout(
       input write,
@@ -52,7 +59,9 @@ interface eo_fa_play_write_if #(
       input acquire_count,
       input expected,
       input generation,
-      output played
+      output played,
+      output picked,
+      output picked_channel
   );
   modport monitor(input expected, input played);
 endinterface

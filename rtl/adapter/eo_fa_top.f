@@ -22,6 +22,7 @@ rtl/adapter/eo_fa_ingress.sv
 rtl/adapter/eo_fa_segmenter.sv
 rtl/adapter/eo_fa_reassembler.sv
 rtl/adapter/eo_fa_dpll.sv
+rtl/adapter/eo_fa_playout_arbiter.sv
 rtl/adapter/eo_fa_playout.sv
 rtl/adapter/eo_fa_csr.sv
 rtl/adapter/eo_fa_top.sv
