@@ -26,3 +26,5 @@ rtl/adapter/eo_fa_playout_arbiter.sv
 rtl/adapter/eo_fa_playout.sv
 rtl/adapter/eo_fa_csr.sv
 rtl/adapter/eo_fa_top.sv
+rtl/adapter/eo_fa_reassembler_checker.sv
+rtl/adapter/eo_fa_playout_checker.sv
