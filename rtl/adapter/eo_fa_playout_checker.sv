@@ -141,7 +141,7 @@ module eo_fa_playout_checker #(
   logic output_follows_pick;
   logic sweep_length;
 
-  assign grant_onehot      = $onehot0(grant);
+  assign grant_onehot      = (grant & (grant - 1'b1)) == '0;
   assign grant_requested   = (grant & ~request) == '0;
   assign grant_round_robin = grant == reference_grant;
 
@@ -189,10 +189,13 @@ module eo_fa_playout_checker #(
   assign pick_reported = picked == (past_grant_q != '0) &&
       (!picked || past_grant_q == (CHANNELS'(1) << picked_channel));
 
-  assign event_matches = cl_tx_valid ? $onehot(
-      played_word | fill_lost | fill_underrun
-  ) && (played_word | fill_lost | fill_underrun) == (CHANNELS'(1) << cl_tx_channel) &&
-      cl_tx_fill == (played_word == '0) : (played_word | fill_lost | fill_underrun) == '0;
+  logic [CHANNELS-1:0] word_events;
+
+  assign word_events = played_word | fill_lost | fill_underrun;
+  assign event_matches = cl_tx_valid ?
+      word_events == (CHANNELS'(1) << cl_tx_channel) && (played_word & fill_lost) == '0 &&
+      (played_word & fill_underrun) == '0 && (fill_lost & fill_underrun) == '0 &&
+      cl_tx_fill == (played_word == '0) : word_events == '0;
 
   assign output_quiet = cl_tx_valid || (cl_tx_channel == '0 && cl_tx_data == '0 && !cl_tx_fill);
   assign fill_matches = !cl_tx_fill || cl_tx_data == past_fill_q;

@@ -61,27 +61,32 @@ module eo_fa_reassembler_checker #(
   // Previous cycles
   // ==========================================================================
 
-  logic                                         past_valid_q;
-  logic [     CHECK_LAST-1:0]                   first_trail_q;
-  logic [       CHANNELS-1:0]                   past_select_q;
-  logic                                         past_accepted_q;
-  logic                                         past_acquire_q;
-  logic                                         past_sample_q;
-  logic                                         past_update_q;
-  logic [     WORD_NUM_W-1:0]                   past_sent_q;
-  logic [          LANES-1:0]                   past_write_count_q;
-  logic                                         past_timer_load_q;
-  logic [       CHANNELS-1:0]                   past_out_en_q;
-  logic                                         past_reacquire_q;
-  logic [      CHANNEL_W-1:0]                   past_reacquire_channel_q;
-  logic [       CHANNELS-1:0][  WORD_NUM_W-1:0] past_expected_q;
-  logic [       CHANNELS-1:0]                   past_acquired_q;
-  logic [       CHANNELS-1:0][GENERATION_W-1:0] past_generation_q;
-  logic [$clog2(LANES+1)-1:0]                   write_count;
+  logic                                    past_valid_q;
+  logic [CHECK_LAST-1:0]                   first_trail_q;
+  logic [  CHANNELS-1:0]                   past_select_q;
+  logic                                    past_accepted_q;
+  logic                                    past_acquire_q;
+  logic                                    past_sample_q;
+  logic                                    past_update_q;
+  logic [WORD_NUM_W-1:0]                   past_sent_q;
+  logic [     LANES-1:0]                   past_write_count_q;
+  logic                                    past_timer_load_q;
+  logic [  CHANNELS-1:0]                   past_out_en_q;
+  logic                                    past_reacquire_q;
+  logic [ CHANNEL_W-1:0]                   past_reacquire_channel_q;
+  logic [  CHANNELS-1:0][  WORD_NUM_W-1:0] past_expected_q;
+  logic [  CHANNELS-1:0]                   past_acquired_q;
+  logic [  CHANNELS-1:0][GENERATION_W-1:0] past_generation_q;
+  logic [     LANES-1:0]                   write_count;
+  logic [     LANES-1:0]                   lane_write_count;
 
   always_comb begin
-    write_count = '0;
-    for (int word = 0; word < WORDS; word++) write_count = write_count + word_write[word];
+    write_count      = '0;
+    lane_write_count = '0;
+    for (int word = 0; word < WORDS; word++) write_count = write_count + LANES'(word_write[word]);
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_write_count = lane_write_count + LANES'(lane_write[lane]);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -101,7 +106,7 @@ module eo_fa_reassembler_checker #(
     past_sample_q            <= check_accepted && check_ts_valid;
     past_update_q            <= check_expected_update;
     past_sent_q              <= check_sent;
-    past_write_count_q       <= LANES'(write_count);
+    past_write_count_q       <= write_count;
     past_timer_load_q        <= timer_load;
     past_out_en_q            <= out_en;
     past_reacquire_q         <= reacquire;
@@ -126,9 +131,13 @@ module eo_fa_reassembler_checker #(
   assign check_schedule = check_valid_q ==
       (first_trail_q[CHECK_FIRST-1] || first_trail_q[CHECK_LAST-1]);
 
-  assign one_outcome = check_cell ? $onehot(
-      {check_unreserved, check_disabled, check_tag_bad, check_adapt_bad, check_accepted}
-  ) : {check_unreserved, check_disabled, check_tag_bad, check_adapt_bad, check_accepted} == '0;
+  logic [4:0] outcomes;
+
+  assign outcomes = {
+    check_unreserved, check_disabled, check_tag_bad, check_adapt_bad, check_accepted
+  };
+  assign one_outcome = check_cell ? outcomes != '0 && (outcomes & (outcomes - 1'b1)) == '0 :
+      outcomes == '0;
 
   // Every word of an accepted cell has exactly one outcome, and an acquiring
   // cell writes them all
@@ -138,7 +147,7 @@ module eo_fa_reassembler_checker #(
       logic [3:0] outcome;
       outcome = {word_duplicate[word], word_late[word], word_overflow[word], word_write[word]};
       if (check_accepted && word < int'(check_count)) begin
-        if (!$onehot(outcome)) words_accounted = 1'b0;
+        if (outcome == '0 || (outcome & (outcome - 1'b1)) != '0) words_accounted = 1'b0;
         if (check_acquire && !word_write[word]) words_accounted = 1'b0;
       end else if (outcome != '0) begin
         words_accounted = 1'b0;
@@ -146,7 +155,10 @@ module eo_fa_reassembler_checker #(
     end
   end
 
-  assign lanes_written = LANES'($countones(lane_write)) == past_write_count_q;
+  always_comb begin
+    lanes_written = 1'b1;
+    if (lane_write_count != past_write_count_q) lanes_written = 1'b0;
+  end
 
   assign sample_follows = sample_valid == past_sample_q && sample_acquire == past_acquire_q &&
       (!acquire || check_accepted && check_ts_valid);
@@ -177,9 +189,11 @@ module eo_fa_reassembler_checker #(
     end
   end
 
-  assign events_one_channel = $onehot0(
-      cells_received | drop_disabled | drop_tag | drop_adapt
-  ) && (cells_received & drop_disabled) == '0 && (cells_received & drop_tag) == '0 &&
+  logic [CHANNELS-1:0] cell_events;
+
+  assign cell_events = cells_received | drop_disabled | drop_tag | drop_adapt;
+  assign events_one_channel = (cell_events & (cell_events - 1'b1)) == '0 &&
+      (cells_received & drop_disabled) == '0 && (cells_received & drop_tag) == '0 &&
       (cells_received & drop_adapt) == '0;
 
 `ifndef FORMAL
