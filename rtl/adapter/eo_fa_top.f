@@ -21,6 +21,9 @@ rtl/adapter/eo_fa_slot_maps.sv
 rtl/adapter/eo_fa_ingress.sv
 rtl/adapter/eo_fa_segmenter.sv
 rtl/adapter/eo_fa_reassembler.sv
+rtl/adapter/eo_fa_dpll_nco.sv
+rtl/adapter/eo_fa_dpll_pipeline.sv
+rtl/adapter/eo_fa_dpll_holdover.sv
 rtl/adapter/eo_fa_dpll.sv
 rtl/adapter/eo_fa_playout.sv
 rtl/adapter/eo_fa_csr.sv
