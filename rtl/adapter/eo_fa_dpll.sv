@@ -249,6 +249,7 @@ module eo_fa_dpll #(
         if (timer.load || !config_regs.out_en[channel]) begin
           tracking_q[channel] <= 1'b0;
           locked_q[channel]   <= 1'b0;
+          holdover_q[channel] <= 1'b0;
           unlock_q[channel]   <= timer.load && locked_q[channel];
         end else if (state_write && channel_q[WRITE_STAGE] == channel_t'(channel)) begin
           tracking_q[channel] <= !result_reacquire;
