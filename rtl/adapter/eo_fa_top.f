@@ -28,3 +28,4 @@ rtl/adapter/eo_fa_dpll.sv
 rtl/adapter/eo_fa_playout.sv
 rtl/adapter/eo_fa_csr.sv
 rtl/adapter/eo_fa_top.sv
+rtl/adapter/eo_fa_dpll_checker.sv

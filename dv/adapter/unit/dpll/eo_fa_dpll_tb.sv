@@ -52,11 +52,11 @@ module eo_fa_dpll_tb #(
 
   always_ff @(posedge clk) position_q <= position_next;
 
-  assign timer.cycle = position_q[CYCLE_W-1:0];
-  assign timer.slot = SLOT_W'(position_q[CYCLE_W+:SLOT_BITS]);
-  assign timer.frame = position_q[POSITION_W-1-:FRAME_W];
+  assign timer.cycle      = position_q[CYCLE_W-1:0];
+  assign timer.slot       = SLOT_W'(position_q[CYCLE_W+:SLOT_BITS]);
+  assign timer.frame      = position_q[POSITION_W-1-:FRAME_W];
   assign timer.next_cycle = position_next[CYCLE_W-1:0];
-  assign timer.next_slot = SLOT_W'(position_next[CYCLE_W+:SLOT_BITS]);
+  assign timer.next_slot  = SLOT_W'(position_next[CYCLE_W+:SLOT_BITS]);
   assign timer.next_frame = position_next[POSITION_W-1-:FRAME_W];
   assign timer.local_time = local_time(timer.frame, timer.slot, timer.cycle, SLOTS);
 
@@ -64,31 +64,31 @@ module eo_fa_dpll_tb #(
   // Stimulus and record
   // ==========================================================================
 
-  int                  stimulus_file;
-  int                  record_file;
-  int                  fields;
-  int                  cycle;
-  int                  lines;
-  logic [CHANNELS-1:0] locked_before;
-  logic [CHANNELS-1:0] holdover_before;
-  int unsigned         integer_phase   [CHANNELS];
-  string               directory;
+  int                         stimulus_file;
+  int                         record_file;
+  int                         fields;
+  int                         cycle;
+  int                         lines;
+  logic        [CHANNELS-1:0] locked_before;
+  logic        [CHANNELS-1:0] holdover_before;
+  int unsigned                integer_phase   [CHANNELS];
+  string                      directory;
 
   task automatic read_config();
-    int         config_file;
-    logic [31:0] values[5];
+    int          config_file;
+    logic [31:0] values      [5];
     config_file = $fopen({directory, "/config.txt"}, "r");
     if (config_file == 0) $fatal(1, "no config.txt in %s", directory);
     fields = $fscanf(config_file, "%h %h %h %h %h", values[0], values[1], values[2], values[3],
                      values[4]);
-    host.lock_threshold      = THRESHOLD_W'(values[0]);
-    host.unlock_threshold    = THRESHOLD_W'(values[1]);
+    host.lock_threshold = THRESHOLD_W'(values[0]);
+    host.unlock_threshold = THRESHOLD_W'(values[1]);
     host.reacquire_threshold = THRESHOLD_W'(values[2]);
-    host.lock_cells          = LOCK_CELLS_W'(values[3]);
-    host.holdover_slots      = HOLDOVER_W'(values[4]);
+    host.lock_cells = LOCK_CELLS_W'(values[3]);
+    host.holdover_slots = HOLDOVER_W'(values[4]);
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      fields = $fscanf(config_file, "%h %h %h %h %h", values[0], values[1], values[2],
-                       values[3], values[4]);
+      fields = $fscanf(config_file, "%h %h %h %h %h", values[0], values[1], values[2], values[3],
+                       values[4]);
       if (fields != 5) $fatal(1, "config.txt: channel %0d missing", channel);
       host.delay[channel]   = DELAY_W'(values[0]);
       host.nominal[channel] = values[1];
@@ -100,14 +100,14 @@ module eo_fa_dpll_tb #(
   endtask
 
   task automatic drive_idle();
-    samples.valid       = 1'b0;
-    samples.channel     = '0;
-    samples.acquire     = 1'b0;
-    samples.received    = '0;
-    samples.timestamp   = '0;
-    timer.load          = 1'b0;
-    load_value          = '0;
-    config_regs.out_en  = '1;
+    samples.valid      = 1'b0;
+    samples.channel    = '0;
+    samples.acquire    = 1'b0;
+    samples.received   = '0;
+    samples.timestamp  = '0;
+    timer.load         = 1'b0;
+    load_value         = '0;
+    config_regs.out_en = '1;
   endtask
 
   // Outputs of the cycle that ends at the coming edge
@@ -118,10 +118,12 @@ module eo_fa_dpll_tb #(
         $fwrite(record_file, "%0d locked %0d 0\n", cycle, channel);
       if (host.holdover[channel] && !holdover_before[channel])
         $fwrite(record_file, "%0d holdover %0d 0\n", cycle, channel);
-      if (nco.load && nco.load_channel == CHANNEL_W'(channel)) integer_phase[channel] = nco.load_phase;
+      if (nco.load && nco.load_channel == CHANNEL_W'(channel))
+        integer_phase[channel] = nco.load_phase;
       else if (nco.tick[channel]) integer_phase[channel] = (integer_phase[channel] + 1) % 65536;
     end
-    if (nco.load) $fwrite(record_file, "%0d load %0d %0h\n", cycle, nco.load_channel, nco.load_phase);
+    if (nco.load)
+      $fwrite(record_file, "%0d load %0d %0h\n", cycle, nco.load_channel, nco.load_phase);
     if (samples.reacquire)
       $fwrite(record_file, "%0d reacquire %0d 0\n", cycle, samples.reacquire_channel);
     locked_before   = host.locked;
@@ -152,9 +154,21 @@ module eo_fa_dpll_tb #(
     rst_n = 1'b1;
     cycle = 0;
     lines = 0;
-    while (!$feof(stimulus_file)) begin
-      fields = $fscanf(stimulus_file, "%h %h %h %h %h %h %h %h\n", valid, channel, acquire,
-                       received, timestamp, load, value, out_en);
+    while (!$feof(
+        stimulus_file
+    )) begin
+      fields = $fscanf(
+          stimulus_file,
+          "%h %h %h %h %h %h %h %h\n",
+          valid,
+          channel,
+          acquire,
+          received,
+          timestamp,
+          load,
+          value,
+          out_en
+      );
       if (fields != 8) break;
       samples.valid      = valid[0];
       samples.channel    = CHANNEL_W'(channel);
