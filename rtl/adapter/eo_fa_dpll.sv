@@ -27,7 +27,6 @@ module eo_fa_dpll #(
   localparam int READ_STAGE = 1;
   localparam int PHASE_STAGE = 4;
   localparam int WRITE_STAGE = 7;
-  localparam int NOW_AHEAD = 4;
 
   typedef logic [CHANNEL_BITS-1:0] channel_t;
 
@@ -39,13 +38,9 @@ module eo_fa_dpll #(
   // Sample intake, cycle x
   // ==========================================================================
 
-  channel_t              sample_channel;
-  logic     [TIME_W-1:0] now_time;
+  channel_t sample_channel;
 
   assign sample_channel = samples.channel[CHANNEL_BITS-1:0];
-  assign now_time = local_time(
-      timer.next_frame, timer.next_slot, timer.next_cycle, SLOTS
-  ) + TIME_W'(NOW_AHEAD);
 
   if (CHANNEL_BITS < CHANNEL_W) begin : g_channel_high
     // Channels at or above CHANNELS are never mapped
@@ -179,7 +174,7 @@ module eo_fa_dpll #(
       .range              (host.range[sample_channel]),
       .kp                 (host.kp[sample_channel]),
       .ki                 (host.ki[sample_channel]),
-      .now_time           (now_time),
+      .timer_time         (timer.local_time),
       .frequency          (read_frequency),
       .locked             (read_locked),
       .extension          (loop_word[EXTENSION_W-1:0]),

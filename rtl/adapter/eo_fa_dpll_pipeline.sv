@@ -16,9 +16,9 @@ module eo_fa_dpll_pipeline #(
     input logic [    eo_fa_pkg::FREQ_W-1:0] range,
     input logic [   eo_fa_pkg::SHIFT_W-1:0] kp,
     input logic [   eo_fa_pkg::SHIFT_W-1:0] ki,
-    input logic [    eo_fa_pkg::TIME_W-1:0] now_time,
 
-    // Channel state, f_c and lock in x + 1, RAM word in x + 2
+    // Local time, f_c and lock in x + 1, RAM word in x + 2
+    input logic [      eo_fa_pkg::TIME_W-1:0] timer_time,
     input logic [      eo_fa_pkg::FREQ_W-1:0] frequency,
     input logic                               locked,
     input logic [ eo_fa_pkg::PHASE_INT_W-1:0] extension,
@@ -60,6 +60,7 @@ module eo_fa_dpll_pipeline #(
   localparam int THRESHOLD_SHIFT = FRACTION_W - 8;
   localparam int MAGNITUDE_HIGH_W = PHASE_W - THRESHOLD_SHIFT;
   localparam int ACQUIRE_STEPS_SHIFT = 2;
+  localparam int NOW_AHEAD = 4;
 
   localparam logic signed [SCALED_W-1:0] STEP_LIMIT = SCALED_W'(1) <<< INTEGRAL_W;
   localparam logic [LOCK_CELLS_W-1:0] RUN_MAX = '1;
@@ -103,6 +104,10 @@ module eo_fa_dpll_pipeline #(
   // ==========================================================================
   // Cycle x: arrival time
   // ==========================================================================
+  // t(now) is the timer's next value in x plus four, which is the local time
+  // of x + 1 plus four. The unit reads it from the timer register in x + 1
+  // and takes the four off TS + L_c here, to keep the timer's next-value
+  // logic off this path.
 
   logic [       7:1]                 acquire_q;
   logic [       6:1][   SHIFT_W-1:0] kp_q;
@@ -111,7 +116,6 @@ module eo_fa_dpll_pipeline #(
   logic [       2:1][    FREQ_W-1:0] range_q;
   logic [       3:1][WORD_NUM_W-1:0] received_q;
   logic [TIME_W-1:0]                 arrival_q;
-  logic [TIME_W-1:0]                 now_q;
 
   always_ff @(posedge clk) begin
     acquire_q  <= {acquire_q[6:1], sample_acquire};
@@ -120,8 +124,7 @@ module eo_fa_dpll_pipeline #(
     nominal_q  <= {nominal_q[1], nominal};
     range_q    <= {range_q[1], range};
     received_q <= {received_q[2:1], sample_received};
-    arrival_q  <= sample_timestamp + TIME_W'(delay);
-    now_q      <= now_time;
+    arrival_q  <= sample_timestamp + TIME_W'(delay) - TIME_W'(NOW_AHEAD);
   end
 
   // ==========================================================================
@@ -135,7 +138,7 @@ module eo_fa_dpll_pipeline #(
   logic [       7:2][FREQ_W-1:0] gain_q;
   logic [       6:2]             locked_q;
 
-  assign span = SPAN_W'($signed(TIME_BITS'(arrival_q - now_q)));
+  assign span = SPAN_W'($signed(TIME_BITS'(arrival_q - timer_time)));
 
   always_ff @(posedge clk) begin
     span_q   <= span;
