@@ -21,6 +21,9 @@ rtl/adapter/eo_fa_slot_maps.sv
 rtl/adapter/eo_fa_ingress.sv
 rtl/adapter/eo_fa_segmenter.sv
 rtl/adapter/eo_fa_reassembler.sv
+rtl/adapter/eo_fa_dpll_nco.sv
+rtl/adapter/eo_fa_dpll_pipeline.sv
+rtl/adapter/eo_fa_dpll_holdover.sv
 rtl/adapter/eo_fa_dpll.sv
 rtl/adapter/eo_fa_playout_arbiter.sv
 rtl/adapter/eo_fa_playout.sv
@@ -31,3 +34,4 @@ rtl/adapter/eo_fa_link_rx_checker.sv
 rtl/adapter/eo_fa_slot_maps_checker.sv
 rtl/adapter/eo_fa_reassembler_checker.sv
 rtl/adapter/eo_fa_playout_checker.sv
+rtl/adapter/eo_fa_dpll_checker.sv
