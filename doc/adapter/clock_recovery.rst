@@ -195,14 +195,15 @@ size. The check enters holdover in cycle y + 1 when all of the following hold:
   and
 * no sample of any channel raises a reacquire request in y + 2.
 
-In holdover f_c is held and P_c runs on, the HOLDOVER status is set from y +
-2, and ``reacquire`` is raised for the channel in y + 2, so the cell of the
-next sample acquires. HOLDOVER stays set until that acquisition, or until a
-timer load or a cleared OUT_EN stops the channel (section 5.3). The interface
-carries one reacquire request per cycle, so a sample's request goes first. A
-check that a sample or a request holds off is not kept, and the channel enters
-holdover at its next check, CHANNELS cycles later, if the conditions then
-hold.
+In holdover f_c is held and P_c runs on, the HOLDOVER status is set from
+y + 2, and ``reacquire`` is raised for the channel in y + 2, so the cell of
+the next sample acquires. HOLDOVER stays set until that acquisition, or until
+a timer load or a cleared OUT_EN stops the channel (section 5.3). The
+interface carries one reacquire request per cycle, so a sample's request goes
+first. A check that a sample or a request holds off is not kept, and the
+channel enters holdover at its next check, CHANNELS cycles later, if the
+conditions then hold. DPLL_HOLDOVER_SLOTS is sampled in y + 1, the cycle in
+which the entry is decided.
 
 5 Pipeline
 ==========
