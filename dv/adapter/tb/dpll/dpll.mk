@@ -18,8 +18,12 @@ FA_DPLL_BUILD   := $(BUILD)/fa_dpll
 FA_DPLL_GEN     := $(FA_DPLL_DIR)/eo_fa_dpll_gen.py
 FA_DPLL_TIMEOUT ?= 1200
 
-FA_DPLL_RTL     ?= $(filter-out %_if.sv %_checker.sv,$(wildcard rtl/adapter/eo_fa_dpll*.sv))
-FA_DPLL_CHECKER ?= $(wildcard rtl/adapter/eo_fa_dpll*_checker.sv)
+# FA_DPLL_RTL_DIR=folder runs the testbench on a unit held elsewhere
+FA_DPLL_RTL_DIR ?= rtl/adapter
+FA_DPLL_RTL     ?= $(filter-out %_if.sv %_checker.sv,$(wildcard $(FA_DPLL_RTL_DIR)/eo_fa_dpll*.sv))
+FA_DPLL_CHECKER ?= $(wildcard $(FA_DPLL_RTL_DIR)/eo_fa_dpll*_checker.sv)
+FA_DPLL_WAIVERS := rtl/eo_lint.vlt $(wildcard $(FA_DPLL_RTL_DIR)/eo_fa_lint.vlt) \
+                   $(FA_DPLL_DIR)/eo_fa_dpll_tb.vlt
 FA_DPLL_SOURCES := rtl/eo_pkg.sv rtl/adapter/eo_fa_pkg.sv \
                    $(addprefix rtl/adapter/,eo_fa_timer_if.sv eo_fa_config_if.sv \
                    eo_fa_sample_if.sv eo_fa_nco_if.sv eo_fa_dpll_host_if.sv) \
@@ -72,18 +76,21 @@ fa-dpll-cases: $(FA_DPLL_CASES_full:%=$(FA_DPLL_BUILD)/cases/full/%.stim) \
 # Testbench builds
 # ============================================================================
 
-$(FA_DPLL_BUILD)/tb_full/Veo_fa_dpll_tb $(FA_DPLL_BUILD)/tb_proof/Veo_fa_dpll_tb: \
-    $(FA_DPLL_BUILD)/tb_%/Veo_fa_dpll_tb: $(FA_DPLL_SOURCES) $(FA_DPLL_DIR)/dpll.mk rtl/eo_lint.vlt \
-    $(FA_DPLL_DIR)/eo_fa_dpll_tb.vlt
-	@test -n "$(FA_DPLL_RTL)" || { echo "no clock recovery RTL in rtl/adapter"; exit 1; }
+FA_DPLL_TBS := $(FA_DPLL_BUILD)/tb_full/Veo_fa_dpll_tb $(FA_DPLL_BUILD)/tb_proof/Veo_fa_dpll_tb
+
+$(FA_DPLL_TBS): $(FA_DPLL_BUILD)/tb_%/Veo_fa_dpll_tb: $(FA_DPLL_SOURCES) $(FA_DPLL_DIR)/dpll.mk \
+    $(FA_DPLL_WAIVERS)
+	@test -n "$(FA_DPLL_RTL)" || { echo "no clock recovery RTL in $(FA_DPLL_RTL_DIR)"; \
+	    exit 1; }
 	@mkdir -p $(@D)
 	$(VERILATOR) $(FA_DPLL_FLAGS) $(FA_DPLL_PARAMS_$*) -Mdir $(@D) -o Veo_fa_dpll_tb \
-	    rtl/eo_lint.vlt $(FA_DPLL_DIR)/eo_fa_dpll_tb.vlt $(FA_DPLL_SOURCES) > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+	    $(FA_DPLL_WAIVERS) $(FA_DPLL_SOURCES) > $(@D)/build.log 2>&1 || \
+	    { cat $(@D)/build.log; exit 1; }
 	@grep '^%Warning' $(@D)/build.log || true
 	+$(MAKE) --no-print-directory -C $(@D) -f Veo_fa_dpll_tb.mk >> $(@D)/build.log 2>&1 || \
 	    { cat $(@D)/build.log; exit 1; }
 
-fa-dpll-build: $(FA_DPLL_BUILD)/tb_full/Veo_fa_dpll_tb $(FA_DPLL_BUILD)/tb_proof/Veo_fa_dpll_tb
+fa-dpll-build: $(FA_DPLL_TBS)
 
 # ============================================================================
 # Runs
@@ -96,9 +103,10 @@ define fa_dpll_run
 $(FA_DPLL_BUILD)/results/$(1)/%.log: $(FA_DPLL_BUILD)/tb_$(1)/Veo_fa_dpll_tb \
     $(FA_DPLL_BUILD)/cases/$(1)/%.stim $(FA_DPLL_BUILD)/cases/$(1)/%.exp
 	@mkdir -p $$(@D)
-	@timeout $(FA_DPLL_TIMEOUT) $$< +name=$(1)/$$* +stim=$(FA_DPLL_BUILD)/cases/$(1)/$$*.stim \
+	@seed=$$$$(( $$$$(echo $$* | cksum | cut -d ' ' -f 1) % 1000000 + 1 )); \
+	timeout $(FA_DPLL_TIMEOUT) $$< +name=$(1)/$$* +stim=$(FA_DPLL_BUILD)/cases/$(1)/$$*.stim \
 	    +exp=$(FA_DPLL_BUILD)/cases/$(1)/$$*.exp +verilator+rand+reset+2 \
-	    +verilator+seed+$$$$(( $$$$(echo $$* | cksum | cut -d ' ' -f 1) % 1000000 + 1 )) +verilator+quiet > $$@.run 2>&1; \
+	    +verilator+seed+$$$$seed +verilator+quiet > $$@.run 2>&1; \
 	status=$$$$?; \
 	sed -i '/^- .*: Verilog .finish/d' $$@.run; \
 	if ! tail -n 1 $$@.run | grep -Eq '^(PASS|FAIL) $(1)/$$*'; then \

@@ -31,7 +31,6 @@ checked cycle to the end:
 import argparse
 import bisect
 import importlib.util
-import os
 import random
 import sys
 from dataclasses import dataclass, field
@@ -274,14 +273,24 @@ class Scenario:
         self.sources[channel] = Source(exact, phase, start, self.far_offset, self.transit)
         return self.sources[channel]
 
-    def sample(self, cycle, channel, **options):
-        """One sample; False when the cycle already has one or is in reset."""
-        if cycle in self.samples or cycle < 0 or cycle >= self.length:
+    def sample(self, cycle, channel, force=False, **options):
+        """One sample; False when the cycle already has one or is in reset.
+        force replaces a sample of the cycle."""
+        if (cycle in self.samples and not force) or cycle < 0 or cycle >= self.length:
             return False
         if any(first <= cycle <= last for first, last in self.resets):
             return False
         self.samples[cycle] = Sample(channel, **options)
         return True
+
+    def track(self, channel, rate, ppm, period, first, last, range_ppm=300,
+              natural_frequency=1e-3, offset=0):
+        """A channel with its loop set for samples every period cycles."""
+        kp, ki = loop_shifts(period, natural_frequency)
+        self.configure(channel, rate, range_ppm=range_ppm, kp=kp, ki=ki)
+        self.source(channel, rate, ppm)
+        self.periodic(channel, period, first + offset, last)
+        return kp, ki
 
     # Local timer
     def times(self):
@@ -333,33 +342,36 @@ class Scenario:
         return chosen
 
     def periodic(self, channel, period, first, last, **options):
-        cycle = first
-        while cycle <= last:
-            if not self.sample(cycle, channel, **options):
-                self.sample(cycle + 1, channel, **options)
-            cycle += period
+        """A sample every period cycles, or in one of the three cycles after
+        when another channel holds the cycle."""
+        for cycle in range(first, last + 1, period):
+            for delay in range(4):
+                if self.sample(cycle + delay, channel, **options):
+                    break
 
     def clear_samples(self, channel, first, last):
         for cycle in [cycle for cycle, item in self.samples.items()
                       if item.channel == channel and first <= cycle <= last]:
             del self.samples[cycle]
 
-    def epoch_of(self, cycle):
-        """Index of the reset whose epoch holds cycle."""
-        index = 0
-        for position, (first, last) in enumerate(self.resets):
-            if cycle > last:
-                index = position
-        return index
-
-    # Holdover checks, from the specification's rule alone, for placing events
-    def check_cycles(self, channel, first, last):
-        times = self.times()
-        return [cycle for cycle in range(first, min(last, self.length) + 1)
-                if times[cycle] % self.channels == channel]
-
+    # Slot counts and holdover checks by the specification's rule, for
+    # placing events against them
     def slot_count(self, cycle):
         return (self.times()[cycle] >> 3) & 0xFFFF
+
+    def last_sample(self, channel, before):
+        cycles = [cycle for cycle, item in self.samples.items()
+                  if item.channel == channel and cycle < before]
+        return max(cycles) if cycles else None
+
+    def holdover_check(self, channel, last, limit):
+        """First check after the sample in last that finds limit slots."""
+        last_slot = self.slot_count(last + 1)
+        for cycle in range(last + STATE_WRITE - 1, self.length):
+            if (self.times()[cycle] % self.channels == channel
+                    and (self.slot_count(cycle) - last_slot) & 0xFFFF >= limit):
+                return cycle
+        raise CaseError(f"no holdover check of channel {channel} after {last}")
 
 
 # ============================================================================
