@@ -95,9 +95,9 @@ fa-dpll-build: $(FA_DPLL_TBS)
 # ============================================================================
 # Runs
 # ============================================================================
-# A run that ends without its own verdict line gets a FAIL line appended.
-# The line Verilator prints at $finish is dropped first, so the verdict stays
-# last.
+# A run that ends without its own verdict line, or that printed a simulator
+# error or a failed assertion, gets a FAIL line appended. The line Verilator
+# prints at $finish is dropped first, so the verdict stays last.
 
 define fa_dpll_run
 $(FA_DPLL_BUILD)/results/$(1)/%.log: $(FA_DPLL_BUILD)/tb_$(1)/Veo_fa_dpll_tb \
@@ -111,6 +111,8 @@ $(FA_DPLL_BUILD)/results/$(1)/%.log: $(FA_DPLL_BUILD)/tb_$(1)/Veo_fa_dpll_tb \
 	sed -i '/^- .*: Verilog .finish/d' $$@.run; \
 	if ! tail -n 1 $$@.run | grep -Eq '^(PASS|FAIL) $(1)/$$*'; then \
 	    echo "FAIL $(1)/$$*: simulator exited with status $$$$status" >> $$@.run; \
+	elif grep -q '^%Error\|^%Warning\|Assertion failed' $$@.run; then \
+	    echo "FAIL $(1)/$$*: simulator error or assertion" >> $$@.run; \
 	fi; \
 	mv $$@.run $$@
 	@tail -n 1 $$@
@@ -138,3 +140,15 @@ fa-dpll-test:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# ============================================================================
+# Sensitivity
+# ============================================================================
+# Each rule that a case aims at, changed in the model, must fail the case on
+# a unit that passes it
+
+.PHONY: fa-dpll-sensitivity
+
+fa-dpll-sensitivity: $(FA_DPLL_TBS)
+	@$(PYTHON) $(FA_DPLL_DIR)/eo_fa_dpll_sensitivity.py --build $(FA_DPLL_BUILD) \
+	    --out $(FA_DPLL_BUILD)/sensitivity
