@@ -67,10 +67,12 @@ endef
 $(eval $(call fa_dpll_case_files,full))
 $(eval $(call fa_dpll_case_files,proof))
 
-.PRECIOUS: $(FA_DPLL_BUILD)/cases/%.stim $(FA_DPLL_BUILD)/cases/%.exp
+FA_DPLL_CASE_FILES := $(foreach size,full proof,$(foreach suffix,stim exp, \
+                      $(FA_DPLL_CASES_$(size):%=$(FA_DPLL_BUILD)/cases/$(size)/%.$(suffix))))
 
-fa-dpll-cases: $(FA_DPLL_CASES_full:%=$(FA_DPLL_BUILD)/cases/full/%.stim) \
-               $(FA_DPLL_CASES_proof:%=$(FA_DPLL_BUILD)/cases/proof/%.stim)
+.SECONDARY: $(FA_DPLL_CASE_FILES)
+
+fa-dpll-cases: $(FA_DPLL_CASE_FILES)
 
 # ============================================================================
 # Testbench builds
