@@ -303,7 +303,10 @@ the last cycle with ``rst_n`` low. In every cycle of a slot whose cell is not
 sent, ``fab_tx_valid`` is low, so a load in cycle z ends the beats on the pins
 from cycle z + 1. After ``rst_n`` the first cell sent is that of transmit slot
 5 of frame 0. A load therefore breaks the beat stream once, and the element's
-receive port delineates again.
+receive port delineates again. A slot abandoned by a load after its announce
+(T - 32) keeps the announce, and its answer is ignored. A slot abandoned after
+its take (T - 9) keeps the take: its words leave the buffer and W advances
+over them, so the far adapter counts them as lost when they are due.
 
 4.4 Receive window and deskew
 -----------------------------
@@ -720,12 +723,13 @@ L_c that is too small plays them as FILL_UNDERRUN and drops them as LATE.
 10.1 Transmit side
 ------------------
 
-For every transmit slot whose cell is sent (section 4.3), the adapter
-announces the slot in cycle T - 32 of the transmit timer. ``be_announce_valid``
-is high for that cycle, which is cycle 0 of transmit slot t - 4, with the frame
-and slot of the cell, ``be_announce_reserved[p]`` set when the ingress map
-reserves the slot on plane p, and ``be_announce_active[p]`` set when plane p is
-active (section 7).
+For every transmit slot whose map read falls after the last transmit timer
+load and the last cycle with ``rst_n`` low, as they stand in T - 32 (section
+4.3), the adapter announces the slot in cycle T - 32 of the transmit timer.
+``be_announce_valid`` is high for that cycle, which is cycle 0 of transmit
+slot t - 4, with the frame and slot of the cell, ``be_announce_reserved[p]``
+set when the ingress map reserves the slot on plane p, and
+``be_announce_active[p]`` set when plane p is active (section 7).
 
 The best-effort port answers in cycle T - 16, 16 cycles after the announce,
 with the fields in the following table for each plane.
