@@ -25,3 +25,5 @@ rtl/adapter/eo_fa_dpll.sv
 rtl/adapter/eo_fa_playout.sv
 rtl/adapter/eo_fa_csr.sv
 rtl/adapter/eo_fa_top.sv
+rtl/adapter/eo_fa_ingress_checker.sv
+rtl/adapter/eo_fa_segmenter_checker.sv
