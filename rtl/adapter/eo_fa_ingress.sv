@@ -226,13 +226,11 @@ module eo_fa_ingress #(
   logic [      INDEX_W-1:0] address_channel;
   logic [      WORDS_W-1:0] address_count;
   logic [LANE_W+BASE_W-1:0] address_first;
-  logic [      INDEX_W-1:0] address_index;
 
   assign address_take    = takes.take[0] || hold_take_q;
   assign address_channel = takes.take[0] ? takes.channel[0][INDEX_W-1:0] : hold_channel_q;
   assign address_count   = takes.take[0] ? takes.count[0] : hold_count_q;
   assign address_first   = takes.take[0] ? takes.first_word[0][LANE_W+BASE_W-1:0] : hold_first_q;
-  assign address_index   = address_channel;
 
   logic [LANES-1:0]            read_q;
   logic [LANES-1:0][ROW_W-1:0] read_row_q;
@@ -253,8 +251,8 @@ module eo_fa_ingress #(
 
     always_ff @(posedge clk) begin
       if (address_take) begin
-        read_row_q[lane] <= region_row(config_regs.in_base[address_index],
-                                       config_regs.in_size[address_index], word_row);
+        read_row_q[lane] <= region_row(config_regs.in_base[address_channel],
+                                       config_regs.in_size[address_channel], word_row);
       end
     end
   end
