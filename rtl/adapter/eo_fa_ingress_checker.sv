@@ -37,6 +37,18 @@ module eo_fa_ingress_checker #(
 
   localparam int WORDS = BEATS - 1;
 
+  // Both planes taking from one channel
+  logic               shared_take;
+  logic [  WORDS_W:0] shared_count;
+  logic [LEVEL_W-1:0] level0;
+  logic [LEVEL_W-1:0] level1;
+
+  assign shared_take  = &take && take_channel[0] == take_channel[1];
+  assign shared_count = take_count[0] + take_count[1];
+  assign level0       = level[take_channel[0]];
+  assign level1       = level[take_channel[1]];
+
+`ifndef FORMAL
   // ==========================================================================
   // Word events
   // ==========================================================================
@@ -96,16 +108,6 @@ module eo_fa_ingress_checker #(
   // ==========================================================================
   // A take never asks for more words than the level holds, both planes
   // together when they share a channel.
-
-  logic               shared_take;
-  logic [  WORDS_W:0] shared_count;
-  logic [LEVEL_W-1:0] level0;
-  logic [LEVEL_W-1:0] level1;
-
-  assign shared_take  = &take && take_channel[0] == take_channel[1];
-  assign shared_count = take_count[0] + take_count[1];
-  assign level0       = level[take_channel[0]];
-  assign level1       = level[take_channel[1]];
 
   a_take_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,7 +176,7 @@ module eo_fa_ingress_checker #(
     else $error("lane %0d written and read at one row in one cycle", lane);
   end
 
-`ifdef FORMAL
+`else
   // ==========================================================================
   // Proof forms
   // ==========================================================================
@@ -196,6 +198,12 @@ module eo_fa_ingress_checker #(
 
   f_take_shared :
   assert property (@(posedge clk) !rst_n || !shared_take || LEVEL_W'(shared_count) <= level0);
+
+  f_take_level :
+  assert property (@(posedge clk) !rst_n || !take[0] || LEVEL_W'(take_count[0]) <= level0);
+
+  f_take_level1 :
+  assert property (@(posedge clk) !rst_n || !take[1] || LEVEL_W'(take_count[1]) <= level1);
 `endif
 
 endmodule

@@ -57,6 +57,7 @@ module eo_fa_segmenter_checker #(
     return crc;
   endfunction
 
+`ifndef FORMAL
   // ==========================================================================
   // Sent counts
   // ==========================================================================
@@ -221,7 +222,7 @@ module eo_fa_segmenter_checker #(
       int'(sent_total) == int'(tx_tdm[0]) + int'(tx_tdm[1]))
   else $error("CELLS_SENT does not match the TDM cells");
 
-`ifdef FORMAL
+`else
   // ==========================================================================
   // Proof forms
   // ==========================================================================
@@ -237,6 +238,14 @@ module eo_fa_segmenter_checker #(
 
   f_beat_cycles :
   assert property (@(posedge clk) !rst_n || !fab_tx_valid[0] || int'(tx_cycle) < BEATS);
+
+  for (genvar plane = 0; plane < PLANES; plane++) begin : g_formal_plane
+    f_data_zero :
+    assert property (@(posedge clk) !rst_n || fab_tx_valid[plane] || fab_tx_data[plane] == '0);
+
+    f_take_cycle :
+    assert property (@(posedge clk) !rst_n || !take[plane] || tx_cycle == CYCLE_W'(TX_TAKE));
+  end
 `endif
 
 endmodule

@@ -67,3 +67,9 @@ $(BUILD)/load_%.cyc: $(UNIT_DIR)/eo_fa_ingress_cases.py dv/adapter/model/eo_fa_m
 .PHONY: test-load
 test-load: $(BUILD)/proof/tb $(BUILD)/load_2.cyc
 	$(BUILD)/proof/tb +cases=$(BUILD)/load_2.cyc
+
+# Bounded check of the checkers' proof forms at proof size
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)
+	TMPDIR=/tmp sby -f -d $(BUILD)/formal $(UNIT_DIR)/ingress.sby
