@@ -65,10 +65,10 @@ module eo_fa_segmenter #(
   // ==========================================================================
   // Slot pipeline
   // ==========================================================================
-  // One entry per transmit slot in flight, named by how many slots ahead of
-  // the transmit timer it is. Every entry moves on in the last cycle of the
-  // slot, and a transmit timer load kills them all, so a slot lives only
-  // when its map read came after the load.
+  // One stage per transmit slot in flight, from the map read five slots
+  // ahead to the beats. Every entry moves on in the last cycle of a slot,
+  // and a transmit timer load kills them all, so a slot lives only when its
+  // map read came after the load.
 
   typedef struct packed {
     logic                           alive;
