@@ -35,3 +35,5 @@ rtl/adapter/eo_fa_slot_maps_checker.sv
 rtl/adapter/eo_fa_reassembler_checker.sv
 rtl/adapter/eo_fa_playout_checker.sv
 rtl/adapter/eo_fa_dpll_checker.sv
+rtl/adapter/eo_fa_ingress_checker.sv
+rtl/adapter/eo_fa_segmenter_checker.sv
