@@ -204,6 +204,20 @@ class Dpll:
         self.forced = []
         self.discards = []
         self.request_cycles = set()
+        self.status = [[] for _ in range(self.channels)]
+
+    # LOCKED and HOLDOVER of CH_STATUS
+    def _set_status(self, cycle, channel, locked, holdover):
+        self.status[channel].append((cycle, locked, holdover))
+
+    def status_at(self, channel, cycle):
+        """(LOCKED, HOLDOVER) of a channel as they read in cycle."""
+        value = (False, False)
+        for when, locked, holdover in sorted(self.status[channel], key=lambda s: s[0]):
+            if when > cycle:
+                break
+            value = (locked, holdover)
+        return value
 
     # Local time
     def time(self, cycle):
@@ -243,6 +257,7 @@ class Dpll:
                 state.mode = MODE_WAIT
                 state.locked = False
                 state.last_active = None
+                self._set_status(cycle + 1, target, False, False)
 
     def _discarded(self, channel, cycle):
         return any(entry == channel and first <= cycle <= last
@@ -273,6 +288,7 @@ class Dpll:
             self.events.append(Event(cycle, channel, "unlock"))
         state.mode = MODE_HOLDOVER
         state.locked = False
+        self._set_status(cycle, channel, False, True)
         self.request_cycles.add(cycle)
         self.events.append(Event(cycle, channel, "holdover"))
         self.events.append(Event(cycle, channel, "reacquire"))
@@ -325,6 +341,7 @@ class Dpll:
             state.mode = MODE_TRACK
             state.locked = False
             state.run = 0
+            self._set_status(cycle + STATE_WRITE, channel, False, False)
             if lost:
                 self.events.append(Event(cycle + STATE_WRITE, channel, "unlock"))
             return Result(cycle, channel, KIND_ACQUIRE, error, state.phase, state.frequency,
@@ -335,6 +352,7 @@ class Dpll:
             lost = state.locked
             state.mode = MODE_WAIT
             state.locked = False
+            self._set_status(cycle + STATE_WRITE, channel, False, False)
             self.request_cycles.add(cycle + STATE_WRITE)
             self.events.append(Event(cycle + STATE_WRITE, channel, "reacquire"))
             if lost:
@@ -364,6 +382,8 @@ class Dpll:
         elif below and state.run >= (globals_.lock_cells & 0xFF):
             state.locked = True
             gained = True
+        if gained or lost:
+            self._set_status(cycle + STATE_WRITE, channel, state.locked, False)
         return Result(cycle, channel, KIND_TRACK, error, state.phase, state.frequency,
                       state.extension, state.mode, state.locked, gained, lost)
 

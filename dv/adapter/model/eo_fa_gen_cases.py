@@ -259,6 +259,7 @@ class EpochPlan:
         first = fabric.deliver({}, self.end)
         for plan in self.adapters:
             plan.adapter.lock(first)
+            resolve_switches(plan, self.end)
         sent = {}
         for plan in self.adapters:
             traces = list(plan.traces)
@@ -273,6 +274,52 @@ class EpochPlan:
         for plan in self.adapters:
             plan.egress = plan.adapter.receive(self.delivered, self.end)
         return self
+
+
+def resolve_switches(plan, end):
+    """Swap cycles of every accepted arm on the adapter's own timers.
+
+    A switch that meets a timer load is disarmed or swaps its second map
+    early, as the switchover rules give.
+
+    A load of the local timer also loads the transmit timer, and a TX_OFFSET
+    write loads the transmit timer alone. Either counts as a load.
+    """
+    adapter = plan.adapter
+    timer = adapter.timer
+    loads = sorted([segment.first - 1 for segment in timer.segments[1:]]
+                   + [edge for edge, _ in plan.settings.tx_offset.edges()])
+    transmit = adapter.tx_segments(end)
+    for switch in plan.switch["swaps"]:
+        decide = switch["decide"]
+        boundary = switch["boundary"]
+        tx_offset = next(offset for first, offset, following in transmit
+                         if first <= decide < following)
+        swaps = {"in": model.SLOT_CYCLES * (boundary - 5) - tx_offset,
+                 "out": model.SLOT_CYCLES * (boundary + 10) - timer.segment(decide).offset}
+        if (swaps["in"], swaps["out"]) != (switch["in"], switch["out"]):
+            raise model.ModelError(f"switch armed in {decide}: the timers swap the maps in "
+                                   f"{swaps['in']} and {swaps['out']}, the case expects "
+                                   f"{switch['in']} and {switch['out']}")
+        first, second = sorted(swaps.values())
+        load = next((cycle for cycle in loads if cycle >= decide), None)
+        plan.switch["done"].remove(second)
+        if load is not None and load == first:
+            raise model.ModelError(f"timer load in {load}, the cycle of the first swap of "
+                                   f"the switch armed in {decide}")
+        if load is not None and load < first:
+            switch["disarmed"] = load
+            plan.switch["missed"].append(load)
+            plan.ingress_map.cancel(boundary)
+            plan.egress_map.cancel(boundary)
+            continue
+        if load is not None and load < second:
+            late = "in" if swaps["in"] == second else "out"
+            swaps[late] = second = load
+        switch.update(swaps)
+        plan.switch["done"].append(second)
+        plan.ingress_map.set_swap(boundary, swaps["in"])
+        plan.egress_map.set_swap(boundary, swaps["out"])
 
 # ============================================================================
 # Case builder
@@ -782,7 +829,9 @@ class CaseBuilder:
             return None
         ingress_swap = self.tx_cycle(boundary - 5, adapter)
         egress_swap = self.local_cycle(boundary + 10, adapter)
-        plan.switch["swaps"].append((decide, ingress_swap, egress_swap))
+        plan.switch["swaps"].append({"decide": decide, "boundary": boundary,
+                                     "in": ingress_swap, "out": egress_swap,
+                                     "disarmed": None})
         plan.switch["armed"] = None
         plan.switch["draining"] = max(ingress_swap, egress_swap)
         plan.switch["done"].append(max(ingress_swap, egress_swap))
@@ -921,6 +970,68 @@ class RegisterReader:
                                  [event], cycle)
         return value
 
+    def channel_state(self, channel, cycle):
+        """ACQUIRED, LOCKED and HOLDOVER as they stand in cycle."""
+        regs = self.regs
+        locked, holdover = self.plan.adapter.dpll.status_at(channel, cycle)
+        value = regs["CH_STATUS_ACQUIRED_MASK"] if self.plan.egress.acquired[channel].at(cycle) \
+            else 0
+        value |= regs["CH_STATUS_LOCKED_MASK"] if locked else 0
+        value |= regs["CH_STATUS_HOLDOVER_MASK"] if holdover else 0
+        return value
+
+    def map_status(self, cycle, mask):
+        """MAP_STATUS as it stands in cycle.
+
+        A swap in cycle w changes the active bank from w + 1, an arm decided in
+        a reads ARMED from a + 1, and a MAP_ACCESS write clears SHADOW_VALID
+        from the cycle after it completes.
+        """
+        regs = self.regs
+        switches = self.plan.switch["swaps"]
+        swaps = {side: sorted(s[side] for s in switches if s["disarmed"] is None
+                              and s[side] < cycle) for side in ("in", "out")}
+        banks = regs["MAP_STATUS_ACTIVE_BANK_MASK"] | regs["MAP_STATUS_EGRESS_ACTIVE_BANK_MASK"]
+        if not swaps["in"] and not swaps["out"] and mask & banks:
+            raise model.ModelError(f"{self.builder.name}: the active banks are not given "
+                                   f"while no map is active")
+        value = 0
+        if swaps["in"] or swaps["out"]:
+            value |= regs["MAP_STATUS_ACTIVE_VALID_MASK"]
+        if swaps["in"] and len(swaps["in"]) % 2 == 0:
+            value |= regs["MAP_STATUS_ACTIVE_BANK_MASK"]
+        if swaps["out"] and len(swaps["out"]) % 2 == 0:
+            value |= regs["MAP_STATUS_EGRESS_ACTIVE_BANK_MASK"]
+        for switch in switches:
+            first, second = sorted((switch["in"], switch["out"]))
+            if switch["disarmed"] is not None:
+                first = second = switch["disarmed"]
+            if switch["decide"] < cycle <= first:
+                value |= regs["MAP_STATUS_ARMED_MASK"]
+            elif first < cycle <= second:
+                value |= regs["MAP_STATUS_DRAINING_MASK"]
+
+        # SHADOW_VALID from COMMIT_VALID, cleared by shadow writes and the second swap
+        changes = []
+        for op in self.plan.accesses:
+            if not op.write or op.response != "ok":
+                continue
+            if op.address == regs["SWITCH_CTRL"] \
+                    and op.data == regs["SWITCH_CTRL_COMMIT_VALID_MASK"]:
+                changes.append((op.cycle + ACCESS_DECIDE + 1, True))
+            elif op.address == regs["MAP_ACCESS"] and op.data & regs["MAP_ACCESS_WRITE_MASK"]:
+                changes.append((op.effect, False))
+        for switch in switches:
+            if switch["disarmed"] is None:
+                changes.append((max(switch["in"], switch["out"]) + 1, False))
+        valid = False
+        for when, state in sorted(changes, key=lambda change: change[0]):
+            if when <= cycle:
+                valid = state
+        if valid:
+            value |= regs["MAP_STATUS_SHADOW_VALID_MASK"]
+        return value
+
     def int_status(self, cycle):
         regs = self.regs
         value = 0
@@ -989,11 +1100,17 @@ class RegisterReader:
             sync = self.regs["PLANE_STATUS_SYNC_MASK"] if self.in_sync(index, completion) else 0
             return sync | self.plane_status(index, completion)
         if base == "CH_STATUS":
-            return self.channel_status(index, completion)
+            return self.channel_status(index, completion) \
+                | self.channel_state(index, completion - 1)
         if base == "INT_STATUS":
             return self.int_status(completion)
         if base == "LOCK_STATUS":
-            return int(self.plan.adapter.timer.lock.at(completion - 1))
+            timer = self.plan.adapter.timer
+            return int(timer.lock.at(completion - 1)) \
+                | self.regs.field("LOCK_STATUS", "MISMATCHES",
+                                  timer.mismatches.at(completion - 1))
+        if base == "MAP_STATUS":
+            return self.map_status(completion - 1, op.mask)
         if base == "CH_FREQ":
             freq = 0
             for record in self.plan.egress.dpll:

@@ -402,11 +402,16 @@ def join_traces(traces):
 
 
 class SlotMap:
-    """One direction's map: a bank in force from each switch boundary on."""
+    """One direction's map: a bank in force from each switch boundary on.
+
+    A switch whose swap cycle is known puts its bank in force for every read
+    from that cycle on, whatever the slot read, because a timer load can
+    move the read position back or bring the swap forward.
+    """
 
     def __init__(self, sizes):
         self.sizes = sizes
-        self.banks = [(None, np.full((PLANES, sizes.slots), -1, dtype=np.int64))]
+        self.banks = [(None, np.full((PLANES, sizes.slots), -1, dtype=np.int64), None)]
 
     @staticmethod
     def table(sizes, entries):
@@ -420,25 +425,37 @@ class SlotMap:
 
     def load(self, bank):
         """The first bank, in force from the start."""
-        self.banks = [(None, np.asarray(bank, dtype=np.int64))]
+        self.banks = [(None, np.asarray(bank, dtype=np.int64), None)]
 
     def switch(self, boundary, bank):
         """bank is in force from absolute slot index boundary on."""
         if self.banks[-1][0] is not None and boundary <= self.banks[-1][0]:
             raise ModelError("switch boundaries must rise")
-        self.banks.append((boundary, np.asarray(bank, dtype=np.int64)))
+        self.banks.append((boundary, np.asarray(bank, dtype=np.int64), None))
 
-    def bank_at(self, index):
+    def cancel(self, boundary):
+        """Drop the switch at boundary, which a timer load disarmed."""
+        self.banks = [entry for entry in self.banks if entry[0] != boundary]
+
+    def set_swap(self, boundary, cycle):
+        self.banks = [(b, table, cycle if b == boundary else swap)
+                      for b, table, swap in self.banks]
+
+    def bank_at(self, index, cycle=None):
         bank = self.banks[0][1]
-        for boundary, table in self.banks[1:]:
-            if index >= boundary:
+        for boundary, table, swap in self.banks[1:]:
+            timed = swap is not None and cycle is not None
+            if (timed and cycle >= swap) or (not timed and index >= boundary):
                 bank = table
         return bank
 
-    def channel(self, plane, index):
-        if self.sizes.is_control(index % self.sizes.slots):
+    def channel(self, plane, index, cycle=None):
+        """Channel of an entry read in cycle, or -1 when it is not reserved."""
+        sizes = self.sizes
+        if sizes.is_control(index % sizes.slots):
             return -1
-        return int(self.bank_at(index)[plane, index % self.sizes.slots])
+        channel = int(self.bank_at(index, cycle)[plane, index % sizes.slots])
+        return channel if channel < sizes.channels else -1
 
 
 def spread_slots(sizes, count, plane_offset=0, stride=None, taken=None):
@@ -679,13 +696,15 @@ class Calendar:
     def from_maps(cls, sizes, pairs):
         """Calendar of (source ingress map, source port, destination port) pairs."""
         calendar = cls(sizes)
-        boundaries = sorted({b for slot_map, _, _ in pairs for b, _ in slot_map.banks[1:]})
+        boundaries = sorted({entry[0] for slot_map, _, _ in pairs
+                             for entry in slot_map.banks[1:]})
         for number, boundary in enumerate([None] + boundaries):
             for plane in range(PLANES):
                 rows = {}
                 for slot_map, source, destination in pairs:
                     bank = slot_map.bank_at(boundary if boundary is not None else -(1 << 62))
-                    for slot in np.nonzero(bank[plane] >= 0)[0]:
+                    reserved = (bank[plane] >= 0) & (bank[plane] < sizes.channels)
+                    for slot in np.nonzero(reserved)[0]:
                         rows.setdefault(int(slot), {})[destination] = source
                 calendar.set(plane, rows, boundary)
         return calendar
@@ -1025,6 +1044,7 @@ LOAD_SETTLE        = 3
 HEADER_EVENT       = 2
 RX_WINDOW_LOW      = WINDOW_OFFSET
 RX_WINDOW_HIGH     = WINDOW_OFFSET + SKEW_MAX
+RX_MAP_READ        = 32
 RX_CHECK           = (48, 49)
 PLAY_READ          = 2
 PLAY_PIN           = 4
@@ -1105,6 +1125,7 @@ class AdapterTimer:
     def __init__(self):
         self.segments = [TimerSegment(0, 0)]
         self.lock = Timeline(False)
+        self.mismatches = Timeline(0)
 
     def segment(self, cycle):
         found = self.segments[0]
@@ -1200,6 +1221,7 @@ class Adapter:
                 if locked:
                     locked = False
                     timer.lock.set(decide + 1, False)
+                    timer.mismatches.set(decide + 1, 0)
                 continue
             if not locked:
                 first = item.arrival + LOAD_SETTLE
@@ -1210,17 +1232,20 @@ class Adapter:
                 misses = 0
                 continue
             offset, _ = self.offset_of(item)
-            if offset == settings.rx_align:
-                misses = 0
-                continue
-            misses += 1
-            if misses >= LOCK_LOSS_HEADERS:
+            count = 0 if offset == settings.rx_align else misses + 1
+            if count >= LOCK_LOSS_HEADERS:
                 locked = False
+                count = 0
                 timer.lock.set(decide + 1, False)
                 self.interrupts.append((decide, "LOCK_LOSS"))
+            if count != misses:
+                timer.mismatches.set(decide + 1, count)
+            misses = count
+        # The count reads 0 while the lock is in HUNT
         for edge, value in settings.lock_enable.edges():
             if not value and timer.lock.at(edge):
                 timer.lock.set(edge, False)
+                timer.mismatches.set(edge, 0)
 
     # ------------------------------------------------------------------------
     # Transmit timer
@@ -1332,7 +1357,7 @@ class Adapter:
             for plane in range(PLANES):
                 active = self.timer.lock.at(start + TX_ACTIVE_SAMPLE) \
                     and settings.tx_enable[plane].at(start + TX_ACTIVE_SAMPLE)
-                channel = self.ingress_map.channel(plane, index)
+                channel = self.ingress_map.channel(plane, index, start + TX_MAP_READ)
                 taking = active and channel >= 0 and settings.in_enable[channel].at(form)
                 plan.append((active, channel, taking))
             announces.append((start + BE_ANNOUNCE, frame, slot,
@@ -1524,14 +1549,27 @@ def behind(a, b):
     return 1 <= (b - a) % WORD_MODULUS <= WORD_MODULUS // 2
 
 
+def word_outcome(number, expected, played, depth):
+    """Counter that drops word number of an accepted cell, or None to write it."""
+    if behind(number, expected):
+        return "DUPLICATE"
+    if behind(number, played):
+        return "LATE"
+    if (number - played) % WORD_MODULUS >= depth:
+        return "OUT_OVERFLOW"
+    return None
+
+
 class ChannelPlay:
     """Reassembler and playout state of one channel.
 
-    Counts are kept as plain integers. The due backlog is the integer part of
-    P_c less the played count less bias, where bias holds the backlog at 0
-    from an acquisition or an enable until the next NCO load. entries holds
-    the playout buffer region as the RAM does, one entry per word number
-    modulo the region size, with its generation and number modulo 2^16.
+    E is kept modulo 2^16 and the played count as a plain integer, and word
+    numbers are compared modulo 2^16 in half range. The due backlog is the
+    integer part of P_c less the played count less bias, where bias holds the
+    backlog at 0 from an acquisition or an enable until the next NCO load.
+    entries holds the playout buffer region as the RAM does, one entry per
+    word number modulo the region size, with its generation and number modulo
+    2^16.
     """
 
     def __init__(self):
@@ -1546,6 +1584,7 @@ class ChannelPlay:
         self.version = 0
         self.last_pick = None
         self.acquired_at = None
+        self.acquired_line = Timeline(False)
 
     def phase_at(self, cycle):
         phase, freq, since = self.nco
@@ -1582,10 +1621,11 @@ class EgressResult:
     alarms: list
     events: list
     unwritten: int = 0
+    acquired: list = None
 
 
 class Egress:
-    PRE = ("load", "enable", "timer", "reacquire")
+    PRE = ("load", "enable", "disabled", "timer", "reacquire")
 
     def __init__(self, adapter, end):
         self.adapter = adapter
@@ -1658,7 +1698,7 @@ class Egress:
         self.words = [w for w in self.words if w.cycle < self.end]
         return EgressResult(self.words, self.records, self.counters,
                             self.adapter.plane_counts, self.adapter.alarms, self.log,
-                            self.unwritten)
+                            self.unwritten, [c.acquired_line for c in self.channels])
 
     def dpll_events_until(self, cycle):
         """Turn the clock recovery's new events into requests and alarms."""
@@ -1680,7 +1720,7 @@ class Egress:
         if self.channels[channel].acquired_at == cycle - 1:
             self.log.append((cycle - 1, channel, "reacquire ignored"))
             return
-        self.lose(channel)
+        self.lose(channel, cycle)
 
     def on_poll(self, cycle, payload):
         """Holdover checks of a channel that has gone without samples."""
@@ -1700,11 +1740,13 @@ class Egress:
         distance = (target - local) % self.sizes.ts_modulus
         self.push(sample + max(distance - 2, 1), "poll", (channel, sample))
 
-    def lose(self, channel):
+    def lose(self, channel, cycle):
+        """Loss at the end of cycle - 1, seen from cycle."""
         state = self.channels[channel]
         if state.acquired:
             state.acquired = False
             state.generation += 1
+            state.acquired_line.set(cycle, False)
 
     def on_enable(self, cycle, payload):
         channel, value = payload
@@ -1715,13 +1757,18 @@ class Egress:
         if value:
             state.hold(cycle)
         else:
-            self.lose(channel)
+            # The pick stops now, but the loss lands at the end of the cycle, so
+            # the lane read of this cycle still compares with the old generation
+            self.push(cycle + 1, "disabled", channel)
         self.reschedule(channel, cycle)
         self.log.append((cycle, channel, "OUT_EN set" if value else "OUT_EN clear"))
 
+    def on_disabled(self, cycle, channel):
+        self.lose(channel, cycle)
+
     def on_timer(self, cycle, number):
         for channel in range(self.sizes.channels):
-            self.lose(channel)
+            self.lose(channel, cycle)
         self.log.append((cycle, -1, "timer load"))
 
     # ------------------------------------------------------------------------
@@ -1733,7 +1780,8 @@ class Egress:
         sizes = self.sizes
         settings = self.settings
         counters = self.counters
-        channel = self.adapter.egress_map.channel(plane, index - XBAR_DELAY_SLOTS)
+        channel = self.adapter.egress_map.channel(plane, index - XBAR_DELAY_SLOTS,
+                                                  cycle - RX_CHECK[plane] + RX_MAP_READ)
         if channel < 0:
             self.adapter.plane_counts[plane]["UNRESERVED"] += 1
             self.record.add("UNRESERVED", plane, cycle)
@@ -1768,6 +1816,7 @@ class Egress:
             played = state.played + half_range(first - state.played, WORD_MODULUS)
             state.acquired = True
             state.acquired_at = cycle
+            state.acquired_line.set(cycle + 1, True)
             state.played = played
             state.expected = played
             state.generation += 1
@@ -1777,28 +1826,23 @@ class Egress:
             self.log.append((cycle, channel, "acquire"))
             self.reschedule(channel, cycle + 1)
         depth = settings.channels[channel].out_depth
-        sent = state.expected + half_range(adaptation.sent - state.expected, WORD_MODULUS)
+        expected = state.expected % WORD_MODULUS
+        played %= WORD_MODULUS
         for offset, source in enumerate(words):
-            number = sent - adaptation.count + offset
-            if number < state.expected:
-                counters["DUPLICATE"][channel] += 1
-                self.record.add("DUPLICATE", channel, cycle)
-            elif number < played:
-                counters["LATE"][channel] += 1
-                self.record.add("LATE", channel, cycle)
-                self.log.append((cycle, channel, "LATE"))
-            elif number - played >= depth:
-                counters["OUT_OVERFLOW"][channel] += 1
-                self.record.add("OUT_OVERFLOW", channel, cycle)
-                self.log.append((cycle, channel, "OUT_OVERFLOW"))
+            number = (adaptation.sent - adaptation.count + offset) % WORD_MODULUS
+            outcome = word_outcome(number, expected, played, depth)
+            if outcome:
+                counters[outcome][channel] += 1
+                self.record.add(outcome, channel, cycle)
+                if outcome != "DUPLICATE":
+                    self.log.append((cycle, channel, outcome))
             elif self.swept_later(channel, number, cycle + 1):
                 state.entries.pop(number % depth, None)
                 self.unwritten_sweep += 1
             else:
-                state.entries[number % depth] = (state.generation % 4, number % WORD_MODULUS,
-                                                 source)
-        if sent > state.expected:
-            state.expected = sent
+                state.entries[number % depth] = (state.generation % 4, number, source)
+        if behind(expected, adaptation.sent):
+            state.expected = adaptation.sent
         if adaptation.valid:
             self.push(cycle + 1, "sample", (channel, adaptation, acquire))
 
@@ -1994,11 +2038,12 @@ LOOP_SHIFTS = {"ODU0": (6, 23), "ODU1": (7, 24), "ODUflex": (8, 25), "ODU2": (9,
                "ODU2e": (9, 26), "ODU3": (11, 28)}
 
 
-def loopback(sizes, channels, frames, seed=1, every_cycle=False, steps=None):
+def loopback(sizes, channels, frames, seed=1, every_cycle=False, steps=None, out_clear=None):
     """channels: list of (rate, ppm, {plane: slots}). Returns a Loopback.
 
     steps maps a channel to its (frame, ppm) offset steps, frames counted
-    from the first client word.
+    from the first client word, and out_clear maps a channel to the cycle
+    from which its OUT_EN is clear.
     """
     rng = np.random.default_rng(seed)
     settings = AdapterSettings(sizes)
@@ -2039,6 +2084,8 @@ def loopback(sizes, channels, frames, seed=1, every_cycle=False, steps=None):
             rows[side] += 1 << size
         settings.in_enable[channel].set(0, True)
         settings.out_enable[channel].set(0, True)
+        if out_clear and channel in out_clear:
+            settings.out_enable[channel].set(out_clear[channel], False)
     settings.check_regions()
     bank = SlotMap.table(sizes, entries)
     ingress_map = SlotMap(sizes)
@@ -2149,6 +2196,73 @@ def frequency_ppm(run, channel, first, last, ppm=None):
     return (total / (last - first) / true - 1) * 1e6
 
 
+def selftest_out_enable(log):
+    """OUT_EN cleared in the lane read cycle of a pick, and one cycle earlier."""
+    sizes = SIZES["proof"]
+    channels = [("ODU1", 0, {0: 5})]
+    frames = 40
+    base = loopback(sizes, channels, frames)
+    middle = (base.start + base.end) // 2
+    word = next(w for w in base.egress.words if w.source is not None and w.cycle >= middle)
+    pick = word.cycle - PLAY_PIN
+    before = [w for w in base.egress.words if w.cycle <= word.cycle - 1]
+    for lead, played in ((PLAY_READ, True), (PLAY_READ - 1, False)):
+        clear = pick + lead
+        run = loopback(sizes, channels, frames, out_clear={0: clear})
+        words = [w for w in run.egress.words if w.channel == 0]
+        same = [w for w in words if w.cycle == word.cycle]
+        left = bool(same) and same[0].number == word.number \
+            and (same[0].source == word.source if played else same[0].fill != "")
+        outcome = "plays from the buffer" if played else "leaves as fill"
+        log(f"OUT_EN clear from pick y + {lead}: the picked word {outcome}", left)
+        log(f"OUT_EN clear from pick y + {lead}: earlier words unchanged and no pick from "
+            f"y + {lead} on", [w for w in words if w.cycle < word.cycle] == before
+            and all(w.cycle < clear + PLAY_PIN for w in words))
+
+
+def check_one_cell(expected, played, sent, count):
+    """Drop counts, words written and E after one cell of channel 0 is checked.
+
+    The channel is acquired with E and the played count as given, and the
+    cell carries TS_VALID clear so that it cannot acquire.
+    """
+    sizes = SIZES["full"]
+    tag = 0x5A5A5A
+    settings = AdapterSettings(sizes)
+    settings.out_enable[0].set(0, True)
+    settings.channels[0].expect_tag = tag
+    egress_map = SlotMap(sizes)
+    egress_map.load(SlotMap.table(sizes, {(0, 1): 0}))
+    adapter = Adapter(settings, SlotMap(sizes), egress_map)
+    adapter.plane_counts = {plane: dict.fromkeys(PLANE_COUNTERS, 0) for plane in range(PLANES)}
+    egress = Egress(adapter, 1 << 20)
+    state = egress.channels[0]
+    state.enabled = state.acquired = True
+    state.expected, state.played = expected, played
+    index = 1 + XBAR_DELAY_SLOTS
+    words = tuple((0, (sent - count + k) % WORD_MODULUS) for k in range(count))
+    cell = FabricCell(plane=0, cycle=0, index=index, header=Header(type=TYPE_TDM, tag=tag),
+                      payload=Adaptation(count, sent, 0, 0, valid=False).to_bytes(),
+                      words=words)
+    egress.on_check(1000, (0, index, cell))
+    drops = tuple(int(egress.counters[name][0]) for name in ("DUPLICATE", "LATE",
+                                                               "OUT_OVERFLOW"))
+    return drops, len(state.entries), state.expected % WORD_MODULUS
+
+
+def selftest_word_numbers(log):
+    """Word comparisons modulo 2^16, with a region of eight words."""
+    half = WORD_MODULUS // 2
+    log("words across the wrap: one duplicate, five written, one beyond the region",
+        check_one_cell(65533, 65530, 3, 7) == ((1, 0, 1), 5, 3))
+    log("a word exactly 2^15 behind E is a duplicate",
+        check_one_cell(40000, 40000, 40001 - half, 1) == ((1, 0, 0), 0, 40000))
+    log("a word 2^15 + 1 behind E is beyond the region, and W 2^15 from E is ahead",
+        check_one_cell(40000, 40000, 40000 - half, 1) == ((0, 0, 1), 0, 40000 - half))
+    log("a word past E with the played count 40,000 ahead is beyond the region, not late",
+        check_one_cell(100, 40100, 102, 1) == ((0, 0, 1), 0, 102))
+
+
 def selftest():
     results = []
 
@@ -2156,6 +2270,13 @@ def selftest():
         results.append((name, bool(passed)))
 
     selftest_packing(log)
+    selftest_out_enable(log)
+    selftest_word_numbers(log)
+    sizes = SIZES["proof"]
+    entries = SlotMap(sizes)
+    entries.load(SlotMap.table(sizes, {(0, 3): sizes.channels - 1, (1, 3): sizes.channels}))
+    log("a map entry with a channel at or above CHANNELS reads as unreserved",
+        entries.channel(0, 3) == sizes.channels - 1 and entries.channel(1, 3) == -1)
 
     # Loopback at both sizes, one channel on both planes
     cases = (
