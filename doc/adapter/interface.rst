@@ -837,7 +837,8 @@ A timer load moves both read positions, and a load of the transmit timer alone
 while a switch is armed disarms it and sets SWITCH_MISSED. A load while it
 drains swaps the remaining map in the load cycle and sets SWITCH_DONE. An arm
 decided in the cycle of a load is accepted, and the load then disarms it and
-sets SWITCH_MISSED.
+sets SWITCH_MISSED. A load in the cycle of the first swap swaps the other map
+in the same cycle and sets SWITCH_DONE.
 
 11.4 Shadow valid
 -----------------
@@ -940,7 +941,8 @@ mapped. MAP_STATUS.ACTIVE_BANK is the ingress map's active bank and
 EGRESS_ACTIVE_BANK the egress map's, which differ only while DRAINING is set.
 LOCK_STATUS.MISMATCHES is the count of mismatches in a row (section 4.2),
 which is 0 while the lock is in HUNT. ACTIVE_VALID is set once either map has
-become active.
+become active. While no map is active, ACTIVE_BANK and EGRESS_ACTIVE_BANK read
+1, the bank that is not the shadow.
 PLANE_OFFSET.SEEN is set by the first good header in SYNC after ``rst_n`` and
 cleared while RX_EN is clear.
 

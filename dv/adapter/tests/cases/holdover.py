@@ -23,7 +23,7 @@ def build(b):
     end = start + b.frames(6 if b.size == "full" else 140)
     b.read("CH_STATUS", index=0, cycle=start + b.frames(3 if b.size == "full" else 66),
            mask=b.regs["CH_STATUS_HOLDOVER_MASK"] | b.regs["CH_STATUS_ACQUIRED_MASK"],
-           reader=lambda cycle: 0, label="holdover set, acquisition lost")
+           label="holdover set, acquisition lost")
     b.read_all(end - 600, [0, 1])
     b.finish(end)
 

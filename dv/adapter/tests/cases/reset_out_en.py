@@ -20,7 +20,7 @@ def build(b):
     b.write("CH_CTRL", regs["CH_CTRL_IN_EN_MASK"], index=0, cycle=cut,
             label="OUT_EN cleared under traffic")
     b.read("CH_STATUS", index=0, cycle=cut + 3, mask=regs["CH_STATUS_ACQUIRED_MASK"],
-           reader=lambda cycle: 0, label="first cycle after the change, not acquired")
+           label="first cycle after the change, not acquired")
     b.write("CH_CTRL", both, index=0, cycle=cut + frames * b.sizes.frame_cycles // 2,
             label="OUT_EN set again")
     end = start + b.frames(5 * frames)
