@@ -327,7 +327,7 @@ should stay below 65,536 less CHANNELS / 8, so that the slot difference does
 not wrap between two checks.
 
 CH_FREQ reads the frequency register of the bank, which holds f_c of the
-following cycle.
+following cycle, as it stands in the setup cycle of the read.
 
 7 Loop Settings for the Rate Table
 ==================================

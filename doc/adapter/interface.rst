@@ -983,7 +983,8 @@ A write with a larger code is refused (section 12.4), so no unit ever sees
 one.
 
 ACQUIRED is the reassembler's acquisition state, and LOCKED and HOLDOVER are
-the clock recovery's. The alarm bits follow section 13.3.
+the clock recovery's. The alarm bits follow section 13.3. CH_LEVEL and CH_FREQ
+return their values as they stand in the setup cycle of the read (a - 1).
 
 12.4 Register rules
 -------------------
@@ -1088,11 +1089,14 @@ cycle.
 --------------------------
 
 Each alarm bit of PLANE_STATUS and CH_STATUS is set in the cycle its event is
-counted, held while set and cleared by writing 1. UNLOCK is set in the cycle
-of the clock recovery's ``unlock`` pulse for the channel, which is the first
-cycle in which its LOCKED reads clear. The bits of INT_STATUS are listed in the
-following table. ``irq`` is high while any set bit is also set in INT_ENABLE,
-and follows INT_STATUS by one cycle.
+counted and reads 1 from the next cycle. It is held while set and cleared by
+writing 1, which takes effect from a + 2 and also clears an event counted in
+a + 1, the completion cycle, as for a counter. INT_STATUS bits follow the same
+rule. UNLOCK is set in the cycle of the clock recovery's ``unlock`` pulse for
+the channel, which is the first cycle in which its LOCKED reads clear. The
+bits of INT_STATUS are listed in the following table. ``irq`` is high while
+any set bit is also set in INT_ENABLE, and follows INT_STATUS by one cycle, so
+it rises two cycles after the event.
 
 === ================ ==========================================================
 Bit Name             Set by
