@@ -6,13 +6,14 @@ module eo_counters #(
     parameter int PORTS    = eo_pkg::NUM_PORTS,
     parameter int COUNTERS = 9,
     parameter int INDEX_W  = 4,
-    parameter int VALUE_W  = 32
+    parameter int VALUE_W  = 32,
+    parameter int EVENT_W  = 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Event pulses, one per counter
-    input logic [PORTS-1:0][COUNTERS-1:0] event_pulse,
+    // Events, one count per counter and cycle
+    input logic [PORTS-1:0][COUNTERS-1:0][EVENT_W-1:0] event_pulse,
 
     // Register read
     input  logic                     read_start,
@@ -31,8 +32,10 @@ module eo_counters #(
 
   // A port is flushed once in every PORTS flush reads, and a counter read
   // takes the RAM read port for at most two of the six or more cycles that its
-  // access lasts. Two spare bits keep the pre-count clear of wrapping.
-  localparam int PENDING_W = ADDR_W + 2;
+  // access lasts. Two spare bits keep the pre-count clear of wrapping, and a
+  // multi-bit event adds the width of its largest count.
+  localparam int EVENT_MAX = 2 ** EVENT_W - 1;
+  localparam int PENDING_W = ADDR_W + 2 + $clog2(EVENT_MAX);
 
   typedef logic [ADDR_W-1:0] port_addr_t;
 

@@ -1,5 +1,6 @@
 rtl/eo_pkg.sv
 rtl/adapter/eo_fa_pkg.sv
+rtl/adapter/eo_fa_csr_pkg.sv
 rtl/adapter/eo_fa_timer_if.sv
 rtl/adapter/eo_fa_rx_header_if.sv
 rtl/adapter/eo_fa_cell_if.sv
@@ -23,5 +24,8 @@ rtl/adapter/eo_fa_segmenter.sv
 rtl/adapter/eo_fa_reassembler.sv
 rtl/adapter/eo_fa_dpll.sv
 rtl/adapter/eo_fa_playout.sv
+rtl/adapter/eo_fa_csr_alarms.sv
+rtl/adapter/eo_fa_csr_decode.sv
+rtl/adapter/eo_fa_csr_channels.sv
 rtl/adapter/eo_fa_csr.sv
 rtl/adapter/eo_fa_top.sv
