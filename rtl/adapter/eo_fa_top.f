@@ -29,3 +29,4 @@ rtl/adapter/eo_fa_csr_decode.sv
 rtl/adapter/eo_fa_csr_channels.sv
 rtl/adapter/eo_fa_csr.sv
 rtl/adapter/eo_fa_top.sv
+rtl/adapter/eo_fa_csr_checker.sv
