@@ -507,6 +507,45 @@ module eo_fa_csr_checker #(
   irq_follows_status :
   assert property (@(posedge clk) disable iff (!rst_n) reset_seen_q |-> irq == irq_expected_q);
 
+  // ==========================================================================
+  // Proof forms
+  // ==========================================================================
+  // The properties above that span cycles, each as an immediate assertion on
+  // registered history, for Yosys.
+
+`ifdef FORMAL
+  logic ctrl_req_q;
+  logic map_pending_q;
+
+  always_ff @(posedge clk) begin
+    ctrl_req_q    <= ctrl_req;
+    map_pending_q <= map_req && !map_ack;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      formal_no_ready_in_reset : assert (!pready);
+    end else begin
+      formal_error_with_ready : assert (!pslverr || pready);
+      formal_refused_read_zero : assert (!(pready && pslverr && !pwrite) || prdata == '0);
+      formal_ready_in_time :
+      assert (!(psel && penable && access_cycles_q == 5'(MAX_ACCESS_CYCLES - 1)) || pready);
+      formal_ctrl_in_first_access : assert (!ctrl_req || (first_access && pwrite));
+      formal_status_matches_model :
+      assert (int_status == {int_model_q, channel_alarm_q != '0, plane_alarm_q != '0});
+      if (past_valid_q) begin
+        formal_ctrl_ack_next_cycle : assert (ctrl_ack == ctrl_req_q);
+        if (map_pending_q) begin
+          formal_map_req_held : assert (map_req && map_fields == map_fields_q);
+        end
+        if (reset_seen_q) begin
+          formal_irq_follows_status : assert (irq == irq_expected_q);
+        end
+      end
+    end
+  end
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS
