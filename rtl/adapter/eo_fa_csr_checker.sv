@@ -126,20 +126,22 @@ module eo_fa_csr_checker #(
   assign apb_fields   = {paddr, pwrite, pwdata, pstrb};
   assign first_access = psel && penable && !access_open_q;
 
-  always_ff @(posedge clk) apb_fields_q <= apb_fields;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      setup_q         <= 1'b0;
       access_open_q   <= 1'b0;
       access_cycles_q <= '0;
     end else begin
-      setup_q         <= psel && !penable;
       access_open_q   <= psel && penable && !pready;
       access_cycles_q <= (psel && penable && !pready) ? access_cycles_q + 1'b1 : '0;
     end
   end
 
+  always_ff @(posedge clk) begin
+    setup_q      <= rst_n && psel && !penable;
+    apb_fields_q <= apb_fields;
+  end
+
+`ifndef FORMAL
   enable_with_select :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
 
@@ -168,6 +170,8 @@ module eo_fa_csr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pready && pslverr && !pwrite |-> prdata == '0);
 
+`endif
+
   // ==========================================================================
   // Slot map handshakes
   // ==========================================================================
@@ -179,6 +183,7 @@ module eo_fa_csr_checker #(
 
   always_ff @(posedge clk) map_fields_q <= map_fields;
 
+`ifndef FORMAL
   ctrl_in_first_access :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_req |-> first_access && pwrite);
 
@@ -199,6 +204,8 @@ module eo_fa_csr_checker #(
 
   map_ack_only_on_req :
   assert property (@(posedge clk) disable iff (!rst_n) map_ack |-> map_req);
+
+`endif
 
   // Only the accesses that the register rules allow reach the maps
   always_ff @(posedge clk) begin
@@ -496,30 +503,35 @@ module eo_fa_csr_checker #(
     end
   end
 
-  status_matches_model :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int_status == {int_model_q, channel_alarm_q != '0, plane_alarm_q != '0});
-
   logic irq_expected_q;
 
   always_ff @(posedge clk) irq_expected_q <= rst_n && |(int_status & int_enable);
 
+`ifndef FORMAL
+  status_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_status == {int_model_q, channel_alarm_q != '0, plane_alarm_q != '0});
+
   irq_follows_status :
   assert property (@(posedge clk) disable iff (!rst_n) reset_seen_q |-> irq == irq_expected_q);
+`endif
 
   // ==========================================================================
   // Proof forms
   // ==========================================================================
-  // The properties above that span cycles, each as an immediate assertion on
-  // registered history, for Yosys.
+  // The properties above on the design's side, each as an immediate assertion
+  // on registered history, for Yosys. The APB protocol is the harness's
+  // assumption there.
 
 `ifdef FORMAL
   logic ctrl_req_q;
   logic map_pending_q;
+  logic map_done_q;
 
   always_ff @(posedge clk) begin
     ctrl_req_q    <= ctrl_req;
     map_pending_q <= map_req && !map_ack;
+    map_done_q    <= map_req && map_ack;
   end
 
   always_ff @(posedge clk) begin
@@ -527,6 +539,8 @@ module eo_fa_csr_checker #(
       formal_no_ready_in_reset : assert (!pready);
     end else begin
       formal_error_with_ready : assert (!pslverr || pready);
+      formal_ready_in_access : assert (!pready || (psel && penable));
+      formal_access_after_setup : assert (!first_access || setup_q);
       formal_refused_read_zero : assert (!(pready && pslverr && !pwrite) || prdata == '0);
       formal_ready_in_time :
       assert (!(psel && penable && access_cycles_q == 5'(MAX_ACCESS_CYCLES - 1)) || pready);
@@ -535,8 +549,14 @@ module eo_fa_csr_checker #(
       assert (int_status == {int_model_q, channel_alarm_q != '0, plane_alarm_q != '0});
       if (past_valid_q) begin
         formal_ctrl_ack_next_cycle : assert (ctrl_ack == ctrl_req_q);
+        if (access_open_q) begin
+          formal_access_stable : assert (psel && penable && apb_fields == apb_fields_q);
+        end
         if (map_pending_q) begin
           formal_map_req_held : assert (map_req && map_fields == map_fields_q);
+        end
+        if (map_done_q) begin
+          formal_map_req_released : assert (!map_req);
         end
         if (reset_seen_q) begin
           formal_irq_follows_status : assert (irq == irq_expected_q);
