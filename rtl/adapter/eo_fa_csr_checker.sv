@@ -207,14 +207,25 @@ module eo_fa_csr_checker #(
 
 `endif
 
-  // Only the accesses that the register rules allow reach the maps
+  // Only the accesses that the register rules allow reach the maps. A row
+  // request starts in the cycle after its decision.
+  logic map_req_q;
+  logic switch_busy_q;
+
+  always_ff @(posedge clk) begin
+    map_req_q     <= rst_n && map_req;
+    switch_busy_q <= armed || draining;
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && map_req) begin
       map_row_in_range : assert (32'(map_row) < SLOTS);
       if (map_write) begin
         map_write_shadow : assert (!map_active);
         map_write_not_control : assert (!is_control_slot(map_row, CONTROL));
-        map_write_no_switch : assert (!armed && !draining);
+      end
+      if (map_write && !map_req_q) begin
+        map_write_no_switch : assert (!switch_busy_q);
       end
     end
   end
@@ -223,27 +234,17 @@ module eo_fa_csr_checker #(
   // Settings
   // ==========================================================================
 
+  int tx_offset_value;
+
+  assign tx_offset_value = int'($signed(tx_offset));
+
   always_ff @(posedge clk) begin
     if (rst_n && reset_seen_q) begin
       rx_align_in_range : assert (32'(rx_align) >= RX_ALIGN_MIN);
       tx_offset_in_range :
-      assert (int'($signed(
-          tx_offset
-      )) >= -TX_OFFSET_LIMIT && int'($signed(
-          tx_offset
-      )) <= TX_OFFSET_LIMIT);
+      assert (tx_offset_value >= -TX_OFFSET_LIMIT && tx_offset_value <= TX_OFFSET_LIMIT);
       if (tx_offset_load) begin
         tx_offset_load_disabled : assert (tx_en == '0);
-      end
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        in_region_legal :
-        assert (32'(in_size[channel]) <= SIZE_CODE_LIMIT &&
-            (32'(in_base[channel]) & ((1 << in_size[channel]) - 1)) == 0 &&
-            32'(in_base[channel]) + (1 << in_size[channel]) <= ROWS);
-        out_region_legal :
-        assert (32'(out_size[channel]) <= SIZE_CODE_LIMIT &&
-            (32'(out_base[channel]) & ((1 << out_size[channel]) - 1)) == 0 &&
-            32'(out_base[channel]) + (1 << out_size[channel]) <= ROWS);
       end
     end
   end
@@ -263,16 +264,23 @@ module eo_fa_csr_checker #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst_n && past_valid_q) begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (in_en_q[channel]) begin
-          in_region_held : assert ({in_base[channel], in_size[channel]} == in_region_q[channel]);
-        end
-        if (out_en_q[channel]) begin
-          out_region_held :
-          assert ({out_base[channel], out_size[channel]} == out_region_q[channel]);
-        end
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_region
+    always_ff @(posedge clk) begin
+      if (rst_n && reset_seen_q) begin
+        in_region_legal :
+        assert (32'(in_size[channel]) <= SIZE_CODE_LIMIT &&
+            (32'(in_base[channel]) & ((1 << in_size[channel]) - 1)) == 0 &&
+            32'(in_base[channel]) + (1 << in_size[channel]) <= ROWS);
+        out_region_legal :
+        assert (32'(out_size[channel]) <= SIZE_CODE_LIMIT &&
+            (32'(out_base[channel]) & ((1 << out_size[channel]) - 1)) == 0 &&
+            32'(out_base[channel]) + (1 << out_size[channel]) <= ROWS);
+      end
+      if (rst_n && past_valid_q && in_en_q[channel]) begin
+        in_region_held : assert ({in_base[channel], in_size[channel]} == in_region_q[channel]);
+      end
+      if (rst_n && past_valid_q && out_en_q[channel]) begin
+        out_region_held : assert ({out_base[channel], out_size[channel]} == out_region_q[channel]);
       end
     end
   end
@@ -408,15 +416,20 @@ module eo_fa_csr_checker #(
   end
 
   // A full pre-counter would wrap on its next largest event
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      for (int plane = 0; plane < PLANES; plane++) begin
-        for (int index = 0; index < PLANE_COUNTERS; index++) begin
+  for (genvar plane = 0; plane < PLANES; plane++) begin : g_plane_headroom
+    for (genvar index = 0; index < PLANE_COUNTERS; index++) begin : g_index
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
           plane_pending_headroom : assert (plane_pending[plane][index] != '1);
         end
       end
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        for (int index = 0; index < CHANNEL_COUNTERS; index++) begin
+    end
+  end
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel_headroom
+    for (genvar index = 0; index < CHANNEL_COUNTERS; index++) begin : g_index
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
           channel_pending_headroom :
           assert (32'(channel_pending[channel][index]) <=
               (1 << CHANNEL_PENDING_W) - (1 << EVENT_COUNT_W));
