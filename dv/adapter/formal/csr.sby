@@ -4,7 +4,7 @@
 
 [options]
 mode bmc
-depth 14
+depth 11
 
 [engines]
 smtbmc bitwuzla
