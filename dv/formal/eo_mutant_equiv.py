@@ -6,24 +6,32 @@
 
 The mutant is applied to a copy of rtl/ under the output folder, every module
 of the copy gets the suffix _gate, and both element copies (proof size) are
-placed side by side in a miter that asserts equal outputs in every cycle. The
-two copies start from the same arbitrary state.
+placed side by side in a miter. The proof is unbounded and by induction over
+a relation R between the two copies. R leaves every register and RAM word of
+the copies equal except the listed ones, each of which (or a field of it) may
+differ only while its condition on the gold copy holds.
 
-induction  Relation R holds in state 0, which leaves every register and RAM
-           of the two copies equal except the listed ones, each of which may
-           differ only while its condition holds. The run checks equal
-           outputs in state 0 and R in state 1, so R is inductive and the
-           outputs agree in every cycle after power-up (unbounded).
-reset      Reset is asserted in state 0 only. The run checks equal outputs
-           up to DEPTH and that every register and RAM agree again in state
-           DEPTH, after which the copies cannot differ until the next reset.
-           Resets closer together than DEPTH cycles are not covered.
+The step run assumes R in state 0 with free inputs, reset included, and
+checks equal outputs in state 0 and R in state 1. Registers outside the
+one-cycle fanout of the listed ones are not checked in state 1, because their
+next-state logic is the same in both copies. This holds only when the
+mutated line drives listed registers alone, which each entry must respect.
+
+Copies that start from the same state satisfy R, so without invariants the
+outputs agree in every cycle after power-up. Where a condition needs a fact
+that holds only in states reached from reset (the engine's busy flag against
+its state, for example), R also carries invariants of the gold copy. A second
+run then checks that R and the invariants hold one cycle after a reset from
+any state the copies share, and the outputs agree in every cycle after the
+first reset.
 
 Both copies take the header CRC verdict of each receive port from one shared
 free input instead of the CRC tree. This covers every verdict sequence, the
 real one included, and keeps the solver off two copies of the CRC.
 
-The verdict is written to OUT/status as PASS or FAIL with a reason.
+With --loosen every listed condition (or those of the named registers) is
+replaced by true. The proof must then fail, which shows that the conditions
+carry it. The verdict is written to OUT/status as PASS or FAIL with a reason.
 """
 
 import argparse
@@ -32,6 +40,7 @@ import re
 import shutil
 import subprocess
 import sys
+from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -40,25 +49,107 @@ from eo_run_mutants import locate, mutate, read_table  # noqa: E402
 
 PORTS = 4
 
-# Per mutant: method, depth and the registers R lets differ with their condition
+# Per mutant: the registers R lets differ with their condition, and the
+# invariants of the gold copy that R also holds
+@dataclass
+class Proof:
+    differ: dict
+    invariants: list = field(default_factory=list)
+
+
 RX = "u_rx.g_port[{port}].u_port."
+
+# Crossbar between a reset and the first arrive strobe
+XBAR = "u_gold.u_crossbar."
+XBAR_BEFORE_ARRIVE = (
+    f"(and (= [{XBAR}forward_q] #b0000) (not [{XBAR}decide_q]) "
+    f"(= [{XBAR}group_cycle_q] [u_gold.u_timer.cycle_q]) "
+    f"(or (and (= [u_gold.u_timer.cycle_q] #b000) (not [{XBAR}arrive_q])) "
+    f"(and (= [u_gold.u_timer.cycle_q] #b001) [{XBAR}arrive_q])))")
+
+# Schedule engine states
+ENGINE = "u_gold.u_schedule.u_engine."
+CHECK = ENGINE + "u_check."
+PAIRS = "u_schedule.u_engine.u_pairs."
+ENGINE_IDLE = f"(= [{ENGINE}state_q] #x0)"
+ENGINE_CHECK = f"(= [{ENGINE}state_q] #x1)"
+ENGINE_SEARCH = f"(= [{ENGINE}state_q] #x5)"
+ENGINE_STOP = f"(= [{ENGINE}state_q] #x9)"
+CHECK_IDLE = f"(= [{CHECK}state_q] #b00)"
+CHECK_SUM = f"(= [{CHECK}state_q] #b01)"
+CHECK_COLUMNS = f"(= [{CHECK}state_q] #b10)"
+CHECK_STUFF = f"(= [{CHECK}state_q] #b11)"
+
+# Read and stuffing pipeline of the check unit, addresses in row-major order
+STUFF_PIPELINE = (
+    f"(or (and (not [{CHECK}stuff_valid]) (not [{CHECK}data_valid_q]) [{CHECK}reading_q] "
+    f"(= [{CHECK}read_address_q] #x0)) "
+    f"(and (not [{CHECK}stuff_valid]) [{CHECK}data_valid_q] (= [{CHECK}data_address_q] #x0) "
+    f"[{CHECK}reading_q] (= [{CHECK}read_address_q] #x1)) "
+    f"(and [{CHECK}stuff_valid] [{CHECK}data_valid_q] "
+    f"(= [{CHECK}data_address_q] (bvadd [{CHECK}stuff_address] #x1)) "
+    f"(ite (= [{CHECK}data_address_q] #xf) "
+    f"(and (not [{CHECK}reading_q]) (= [{CHECK}read_address_q] #x0)) "
+    f"(and [{CHECK}reading_q] (= [{CHECK}read_address_q] (bvadd [{CHECK}data_address_q] #x1))))))")
+
+ENGINE_INVARIANTS = [
+    f"(= [{ENGINE}busy_q] (not {ENGINE_IDLE}))",
+    f"(=> (not {ENGINE_CHECK}) (and {CHECK_IDLE} (not [{CHECK}stuffed])))",
+    f"(=> (not {ENGINE_SEARCH}) (= [{ENGINE}u_search.state_q] #b000))",
+    f"(=> {CHECK_IDLE} (not [{CHECK}reading_q]))",
+    f"(=> [{CHECK}stuffed] (and {CHECK_IDLE} [{CHECK}stuff_valid] "
+    f"(= [{CHECK}stuff_address] #xf)))",
+    f"(=> (and {ENGINE_CHECK} {CHECK_IDLE}) [{CHECK}stuffed])",
+    f"(=> {CHECK_SUM} (and (=> [{CHECK}last_q] (not [{CHECK}reading_q])) "
+    f"(=> (and [{CHECK}data_valid_q] (= [{CHECK}data_address_q] #xf)) "
+    f"(not [{CHECK}reading_q]))))",
+    f"(=> {CHECK_COLUMNS} (not [{CHECK}reading_q]))",
+    f"(=> {CHECK_STUFF} {STUFF_PIPELINE})",
+]
+
+
+def pair_unstuffed(row, column):
+    """Engine states in which the pass has not yet rewritten a pair."""
+    address = f"#x{row * PORTS + column:x}"
+    return (f"(or {ENGINE_IDLE} {ENGINE_STOP} (and {ENGINE_CHECK} "
+            f"(or {CHECK_SUM} {CHECK_COLUMNS} "
+            f"(=> [{CHECK}stuff_valid] (bvule [{CHECK}stuff_address] {address})))))")
+
+
+# Residual field of a pair word, the demand and unreserved fields stay equal
+RESIDUAL = "((_ extract 19 10) @)"
+PAIR_REST = [("((_ extract 29 20) @)", "false"), ("((_ extract 9 0) @)", "false")]
+
 EQUIVALENCE = {
-    "M03": ("induction", 2, {
+    "M03": Proof({
         f"{RX.format(port=port)}tag_position_q": [
             (f"((_ extract {entry * 20 + 19} {entry * 20}) @)",
              f"(= ((_ extract {entry} {entry}) [u_gold.{RX.format(port=port)}tag_valid_q]) #b0)")
             for entry in range(4)]
         for port in range(PORTS)}),
-    "M04": ("induction", 2, {
+    "M04": Proof({
         f"{RX.format(port=port)}cell_present": [
             ("@", f"(and (= [u_gold.{RX.format(port=port)}timer_cycle] #b000) "
                   f"(not [u_gold.{RX.format(port=port)}cell_first]))")]
         for port in range(PORTS)}),
-    "M08": ("induction", 2, {
+    "M08": Proof({
         "u_calendar.host_passed_q": [("@", "(= [u_gold.u_calendar.host_state_q] #b00)")]}),
-    "M11": ("reset", 12, {"u_crossbar.first_select_q": []}),
-    "M17": ("induction", 2, {
+    "M11": Proof({
+        "u_crossbar.first_select_q": [("@", XBAR_BEFORE_ARRIVE)],
+        "u_crossbar.level1_q": [("@", f"(= [{XBAR}forward_q] #b0000)")]}),
+    "M17": Proof({
         "u_csr.u_counters.sum_q": [("@", "(not (= [u_gold.u_csr.state_q] #b100))")]}),
+    "M30": Proof({
+        "u_scheduler.field_port_q": [("@", "(not [u_gold.u_scheduler.strobe_q])")]}),
+    "M33": Proof({
+        **{f"{PAIRS}g_bank[{column}].u_ram.memory[{row}]":
+           [(RESIDUAL, pair_unstuffed(row, column))] + PAIR_REST
+           for row in range(PORTS) for column in range(PORTS)},
+        **{f"{PAIRS}g_bank[{column}].u_ram.read_data":
+           [(RESIDUAL, f"(and (not [u_gold.{PAIRS}level_valid_q]) "
+                       f"(= ((_ extract {column} {column}) [u_gold.{PAIRS}load_q]) #b0))")]
+           + PAIR_REST
+           for column in range(PORTS)}}, ENGINE_INVARIANTS),
 }
 
 OUTPUTS = ["tx_valid", "tx_data", "prdata", "pready", "pslverr", "irq"]
@@ -150,7 +241,7 @@ def make_gate(row, out):
     return files, number
 
 
-def state_names(out, gold_files, gate_files, preferred, transitive):
+def state_names(out, gold_files, gate_files, preferred):
     """Register and RAM names of the gold copy inside the miter."""
     script = out / "names.ys"
     script.write_text(
@@ -192,8 +283,7 @@ def state_names(out, gold_files, gate_files, preferred, transitive):
             registers.add(name)
         else:
             registers.update(f"{name}#{index}" for index in indices)
-    # Registers and RAMs of the gate copy whose next value depends on a
-    # listed register within one cycle, or within any number with transitive
+    # Registers and RAMs of the gate copy that read a listed register
     readers = {}
     for cell in module["cells"].values():
         for port, bits in cell["connections"].items():
@@ -211,9 +301,7 @@ def state_names(out, gold_files, gate_files, preferred, transitive):
         seen.add(bit)
         for cell in readers.get(bit, []):
             if "dff" in cell["type"]:
-                reached.add(owner[cell["connections"]["Q"][0]][0])
-                if transitive:
-                    front += [out for out in cell["connections"]["Q"] if isinstance(out, int)]
+                reached.update(owner[output][0] for output in cell["connections"]["Q"])
             elif cell["type"].startswith("$mem"):
                 reached.add(cell["parameters"]["MEMID"].lstrip("\\"))
             else:
@@ -253,6 +341,7 @@ def main():
     parser.add_argument("--id", required=True)
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--solver")
+    parser.add_argument("--loosen", nargs="*", metavar="REGISTER")
     args = parser.parse_args()
 
     out = args.out.resolve()
@@ -265,67 +354,79 @@ def main():
     row = next((row for row in rows if row["id"] == args.id), None)
     if row is None or args.id not in EQUIVALENCE:
         raise SystemExit(f"no equivalence set up for {args.id}")
-    method, depth, exceptions = EQUIVALENCE[args.id]
+    proof = EQUIVALENCE[args.id]
+    exceptions = proof.differ
+    # Vacuity check with the listed conditions made true, fields held equal stay so
+    if args.loosen is not None:
+        loose = args.loosen or list(exceptions)
+        exceptions = {name: [(part, "true" if name in loose and condition != "false"
+                              else condition)
+                             for part, condition in parts]
+                      for name, parts in exceptions.items()}
     solver = args.solver or SOLVER.get(args.id, "boolector")
 
     gold_files = [ROOT / name for name in design_files()]
     gate_files, line = make_gate(row, out)
     (out / "eo_equiv_top.sv").write_text(MITER)
-    names, fanout = state_names(out, gold_files, gate_files, exceptions, method == "reset")
+    names, fanout = state_names(out, gold_files, gate_files, exceptions)
     unknown = [name for name in exceptions if name not in names]
     if unknown:
         raise SystemExit(f"registers not found: {unknown}")
 
-    # Constraints on states by number
-    clauses = relation(names, exceptions if method == "induction" else {})
-    lines = ["initial"] + [f"assume {clause}" for clause in clauses]
-    pins = [f"(= [gold_{name}] [gate_{name}])" for name in OUTPUTS]
-    if method == "induction":
-        lines += [f"assert {clause}" for clause in pins]
-        # Registers outside the one-cycle fanout of the listed ones have the
-        # same next-state logic and equal inputs in both copies
-        touched = [name for name in names if name in exceptions or
-                   name.split("#")[0] in fanout]
-        lines += ["state 1"] + [f"assert {clause}" for clause in relation(touched, exceptions)]
-    else:
-        lines += ["assume (not [rst_n])", "always 1", "assume [rst_n]", "always"]
-        lines += [f"assert {clause}" for clause in pins]
-        # Registers the mutated one never reaches cannot differ
-        touched = [name for name in names if name in exceptions or
-                   name.split("#")[0] in fanout]
-        lines += [f"state {depth - 1}"] + [f"assert {clause}" for clause in relation(touched, {})]
-    (out / "equiv.smtc").write_text("\n".join(lines) + "\n")
+    # Induction step
+    invariants = [f"assert {clause}" for clause in proof.invariants]
+    lines = ["initial"] + [f"assume {clause}" for clause in relation(names, exceptions)]
+    lines += [f"assume {clause}" for clause in proof.invariants]
+    lines += [f"assert (= [gold_{name}] [gate_{name}])" for name in OUTPUTS]
+    # Registers outside the one-cycle fanout of the listed ones have the
+    # same next-state logic and equal inputs in both copies
+    touched = [name for name in names if name in exceptions or name.split("#")[0] in fanout]
+    lines += ["state 1"] + [f"assert {clause}" for clause in relation(touched, exceptions)]
+    (out / "step.smtc").write_text("\n".join(lines + invariants) + "\n")
+    runs = ["step"]
 
-    files = gold_files + gate_files + [out / "eo_equiv_top.sv", out / "equiv.smtc"]
+    # Base after a reset from any state the copies share, where only the
+    # registers behind the mutated line can differ one cycle later
+    if proof.invariants:
+        lines = ["initial"] + [f"assume {clause}" for clause in relation(names, {})]
+        lines += ["assume (not [rst_n])", "state 1"]
+        lines += [f"assert {clause}" for clause in relation(touched, exceptions)]
+        (out / "base.smtc").write_text("\n".join(lines + invariants) + "\n")
+        runs.append("base")
+
+    files = gold_files + gate_files + [out / "eo_equiv_top.sv"]
     targets = [file.relative_to(out) if file.is_relative_to(out) else file.relative_to(ROOT)
                for file in files]
-    sources = " ".join(str(target) for target in targets[:-1])
+    sources = " ".join(str(target) for target in targets)
     file_lines = [f"{target} {file}" for target, file in zip(targets, files)]
-    (out / "equiv.sby").write_text(
-        "[options]\nmode bmc\n"
-        f"depth {depth}\nsmtc equiv.smtc\n\n"
-        f"[engines]\nsmtbmc {solver}\n\n"
-        "[script]\n"
-        f"read_slang {sources} --top eo_equiv_top\n"
-        "prep -top eo_equiv_top\n"
-        "flatten\n"
-        + "".join(f"connect -set u_{copy}.u_rx.g_port[{port}].u_port.header_good "
-                  f"header_oracle[{port}]\n"
-                  for copy in ("gold", "gate") for port in range(PORTS)) +
-        "memory_nordff\n"
-        "memory_map\n"
-        "opt_clean\n"
-        "setundef -undriven -zero\n\n"
-        "[files]\n" + "\n".join(file_lines) + "\n")
+    failed = []
+    for name in runs:
+        (out / f"{name}.sby").write_text(
+            "[options]\nmode bmc\n"
+            f"depth 2\nsmtc {name}.smtc\n\n"
+            f"[engines]\nsmtbmc {solver}\n\n"
+            "[script]\n"
+            f"read_slang {sources} --top eo_equiv_top\n"
+            "prep -top eo_equiv_top\n"
+            "flatten\n"
+            + "".join(f"connect -set u_{copy}.u_rx.g_port[{port}].u_port.header_good "
+                      f"header_oracle[{port}]\n"
+                      for copy in ("gold", "gate") for port in range(PORTS)) +
+            "memory_nordff\n"
+            "memory_map\n"
+            "opt_clean\n"
+            "setundef -undriven -zero\n\n"
+            "[files]\n" + "\n".join(file_lines) + f"\n{name}.smtc {out / name}.smtc\n")
+        if run(["sby", "-f", "-d", str(out / name), str(out / f"{name}.sby")],
+               out / f"{name}.log", out) != 0:
+            failed.append(name)
 
-    result = run(["sby", "-f", "-d", str(out / "run"), str(out / "equiv.sby")], out / "sby.log",
-                 out)
-    verdict = "PASS" if result == 0 else "FAIL"
-    detail = {"induction": "inductive relation, unbounded",
-              "reset": f"reset in cycle 0, equal state at depth {depth}"}[method]
+    verdict = f"FAIL ({' and '.join(failed)})" if failed else "PASS"
+    detail = ("inductive relation from any reset, unbounded" if proof.invariants
+              else "inductive relation, unbounded")
     status.write_text(f"{verdict} {args.id} line {line}: {detail}\n")
     print(status.read_text().strip())
-    return 0 if result == 0 else 1
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

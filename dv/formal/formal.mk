@@ -13,7 +13,7 @@ FORMAL_LONG_PROOFS := credit:grants receive:payload_frame engine:table engine:sm
                       engine:small engine:over_second
 
 EQUIV_SCRIPT  := $(FORMAL_DIR)/eo_mutant_equiv.py
-EQUIV_MUTANTS := M03 M04 M08 M11 M17
+EQUIV_MUTANTS := M03 M04 M08 M11 M17 M30 M33
 
 .PHONY: formal formal-long mutant-equiv
 
