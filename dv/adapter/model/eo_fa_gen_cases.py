@@ -280,7 +280,8 @@ def resolve_switches(plan, end):
     """Swap cycles of every accepted arm on the adapter's own timers.
 
     A switch that meets a timer load is disarmed or swaps its second map
-    early, as the switchover rules give.
+    early, as the switchover rules give. A load in the cycle of the first
+    swap swaps both maps in that cycle.
 
     A load of the local timer also loads the transmit timer, and a TX_OFFSET
     write loads the transmit timer alone. Either counts as a load.
@@ -304,9 +305,6 @@ def resolve_switches(plan, end):
         first, second = sorted(swaps.values())
         load = next((cycle for cycle in loads if cycle >= decide), None)
         plan.switch["done"].remove(second)
-        if load is not None and load == first:
-            raise model.ModelError(f"timer load in {load}, the cycle of the first swap of "
-                                   f"the switch armed in {decide}")
         if load is not None and load < first:
             switch["disarmed"] = load
             plan.switch["missed"].append(load)
@@ -980,27 +978,26 @@ class RegisterReader:
         value |= regs["CH_STATUS_HOLDOVER_MASK"] if holdover else 0
         return value
 
-    def map_status(self, cycle, mask):
+    def map_status(self, cycle):
         """MAP_STATUS as it stands in cycle.
 
         A swap in cycle w changes the active bank from w + 1, an arm decided in
         a reads ARMED from a + 1, and a MAP_ACCESS write clears SHADOW_VALID
         from the cycle after it completes.
+
+        Bank 0 of each map is the shadow after rst_n, so a map's active bank
+        reads 1 until its first swap, also while no map is active.
         """
         regs = self.regs
         switches = self.plan.switch["swaps"]
         swaps = {side: sorted(s[side] for s in switches if s["disarmed"] is None
                               and s[side] < cycle) for side in ("in", "out")}
-        banks = regs["MAP_STATUS_ACTIVE_BANK_MASK"] | regs["MAP_STATUS_EGRESS_ACTIVE_BANK_MASK"]
-        if not swaps["in"] and not swaps["out"] and mask & banks:
-            raise model.ModelError(f"{self.builder.name}: the active banks are not given "
-                                   f"while no map is active")
         value = 0
         if swaps["in"] or swaps["out"]:
             value |= regs["MAP_STATUS_ACTIVE_VALID_MASK"]
-        if swaps["in"] and len(swaps["in"]) % 2 == 0:
+        if len(swaps["in"]) % 2 == 0:
             value |= regs["MAP_STATUS_ACTIVE_BANK_MASK"]
-        if swaps["out"] and len(swaps["out"]) % 2 == 0:
+        if len(swaps["out"]) % 2 == 0:
             value |= regs["MAP_STATUS_EGRESS_ACTIVE_BANK_MASK"]
         for switch in switches:
             first, second = sorted((switch["in"], switch["out"]))
@@ -1110,7 +1107,7 @@ class RegisterReader:
                 | self.regs.field("LOCK_STATUS", "MISMATCHES",
                                   timer.mismatches.at(completion - 1))
         if base == "MAP_STATUS":
-            return self.map_status(completion - 1, op.mask)
+            return self.map_status(completion - 1)
         if base == "CH_FREQ":
             freq = 0
             for record in self.plan.egress.dpll:

@@ -1155,6 +1155,7 @@ class IngressResult:
     counters: dict
     plane_counters: dict
     announces: list
+    abandoned: list = field(default_factory=list)
 
 
 @dataclass
@@ -1268,16 +1269,21 @@ class Adapter:
         return segments
 
     def tx_slots(self, end):
-        """(start cycle, slot index, beats) of every transmit slot whose cell is sent."""
+        """(start cycle, slot index, cut) of every transmit slot that is announced.
+
+        A slot belongs to the segment in which its map read falls, and cut is
+        the first cycle after the load that ends the segment, or end. A step
+        of the slot in cycle cut or later is abandoned, but the steps before
+        it stand.
+        """
         slots = []
         for first, offset, following in self.tx_segments(end):
             index = -(-(first - TX_MAP_READ + offset) // SLOT_CYCLES)
             while True:
                 start = SLOT_CYCLES * index - offset
-                if start >= following:
+                if start + BE_ANNOUNCE >= following:
                     break
-                length = min(self.sizes.beats, following - start)
-                slots.append((start, index, length))
+                slots.append((start, index, following))
                 index += 1
         return slots
 
@@ -1348,9 +1354,11 @@ class Adapter:
 
         cells = []
         announces = []
-        for start, index, length in self.tx_slots(end):
+        abandoned = []
+        for start, index, cut in self.tx_slots(end):
             frame, slot = position_of(sizes, index)
             form = start + TX_TAKE_CYCLE
+            length = min(sizes.beats, cut - start)
 
             # Active planes and their channels
             plan = []
@@ -1362,6 +1370,8 @@ class Adapter:
                 plan.append((active, channel, taking))
             announces.append((start + BE_ANNOUNCE, frame, slot,
                               [int(p[1] >= 0) for p in plan], [int(p[0]) for p in plan]))
+            if form >= cut:
+                continue
 
             # Takes formed in T - 9 from the words at the pins up to T - 11
             accept_until(start + TX_TAKE_WORD_LIMIT)
@@ -1384,6 +1394,12 @@ class Adapter:
             accept_until(start + TX_TAKE_LOWER - ACCEPT_DELAY - 1)
             for channel in snapshot:
                 pending[channel] = 0
+
+            # A load after the take keeps it, and no cell carries its words
+            if length <= 0:
+                for plane, (owner, count, total, words) in sorted(takes.items()):
+                    abandoned.append((start, index, plane, owner, count, total, words))
+                continue
 
             for plane, (active, channel, taking) in enumerate(plan):
                 answer = self.answers.get((plane, index)) if active else None
@@ -1433,7 +1449,7 @@ class Adapter:
                 cells.append(cell)
         accept_until(end - 1)
         cells.sort(key=lambda c: (c.cycle, c.plane))
-        return IngressResult(cells, accepted, counters, plane_counters, announces)
+        return IngressResult(cells, accepted, counters, plane_counters, announces, abandoned)
 
     # ------------------------------------------------------------------------
     # Receive window and deskew
@@ -2263,6 +2279,106 @@ def selftest_word_numbers(log):
         check_one_cell(100, 40100, 102, 1) == ((0, 0, 1), 0, 102))
 
 
+def selftest_abandoned(log):
+    """A local timer load in cycle T - 5 of transmit slot 20, every data slot taking.
+
+    The load moves neither timer, so slot 25 is the first slot of the new
+    segment. Channel 0 is reserved on both planes of every data slot and gets
+    a client word in every cycle.
+    """
+    sizes = SIZES["proof"]
+    settings = AdapterSettings(sizes)
+    for plane in range(PLANES):
+        settings.tx_enable[plane].set(0, True)
+    settings.in_enable[0].set(0, True)
+    ingress_map = SlotMap(sizes)
+    ingress_map.load(SlotMap.table(sizes, {(plane, slot): 0 for plane in range(PLANES)
+                                           for slot in sizes.data_slots()}))
+    adapter = Adapter(settings, ingress_map, SlotMap(sizes))
+    adapter.timer.lock.set(0, True)
+    load = SLOT_CYCLES * 20 - 5
+    adapter.timer.segments.append(TimerSegment(load + 1, 0))
+    end = 400
+    trace = full_bus([0], 0, end)
+    result = adapter.transmit(trace, end)
+
+    announced = {cycle for cycle, *_ in result.announces}
+    expected = {SLOT_CYCLES * slot + BE_ANNOUNCE for slot in range(20, 24)}
+    log("a load after T - 32 keeps the announce of the slots in flight",
+        expected <= announced and SLOT_CYCLES * 24 + BE_ANNOUNCE not in announced)
+    cells = {(cell.index, cell.plane): cell for cell in result.cells}
+    log("no cell of the abandoned slots, the cell before the load whole",
+        not any(index in range(20, 25) for index, _ in cells)
+        and cells[(19, 1)].length == sizes.beats and (25, 0) in cells)
+
+    # Two words taken in slot 20 and never sent
+    before = cells[(19, 1)].adaptation()[0]
+    after = cells[(25, 0)].adaptation()[0]
+    order = list(trace.indices[result.accepted])
+    skipped = order.index(cells[(25, 0)].words[0][1]) - order.index(cells[(19, 1)].words[0][1])
+    log("a load after T - 9 keeps the take: W and the words of the next cell pass over it",
+        after.sent == before.sent + 3 and after.count == 1 and skipped == 3)
+
+def _switch_run(generator, load_in_swap):
+    """MAP_STATUS reads around the first switch of a proof-size adapter.
+
+    With load_in_swap both planes' TX_EN are cleared and TX_OFFSET is written
+    again so that the transmit timer loads in the ingress map's swap cycle.
+    Returns the switch and the read values by name.
+    """
+    builder = generator.CaseBuilder("selftest", "proof", 1, generator.Registers())
+    regs = builder.regs
+    builder.new_epoch()
+    builder.channel(0, "ODU1", 0, slots={0: [1, 4, 9, 13]})
+    builder.assign_regions()
+    builder.program(arm=False)
+    reads = {"idle": builder.read("MAP_STATUS")}
+    if load_in_swap:
+        for plane in range(PLANES):
+            builder.write("PLANE_CTRL", regs["PLANE_CTRL_RX_EN_MASK"], index=plane)
+    builder.arm()
+    switch = builder.plan().switch["swaps"][-1]
+    if load_in_swap:
+        builder.write("TX_OFFSET", builder.settings().tx_offset_target & 0x3FF,
+                      cycle=switch["in"] - generator.ACCESS_CYCLES)
+    else:
+        reads["draining"] = builder.read("MAP_STATUS", cycle=switch["in"] + 4)
+    reads["after"] = builder.read("MAP_STATUS", cycle=switch["out"] + 4)
+    load = switch["in"]
+    builder.finish(switch["out"] + 200)
+    builder.epoch.run()
+    reader = generator.RegisterReader(builder, builder.plan())
+    for op in reads.values():
+        reader.fill(op)
+    return builder.plan().switch, switch, load, {name: op.values[1] for name, op in reads.items()}
+
+
+def selftest_switch_rules(log):
+    """Active banks before a map is active, and a load in the first swap cycle."""
+    import eo_fa_gen_cases as generator
+    regs = generator.Registers()
+    valid = regs["MAP_STATUS_ACTIVE_VALID_MASK"]
+    banks = regs["MAP_STATUS_ACTIVE_BANK_MASK"] | regs["MAP_STATUS_EGRESS_ACTIVE_BANK_MASK"]
+    draining = regs["MAP_STATUS_DRAINING_MASK"] | regs["MAP_STATUS_EGRESS_ACTIVE_BANK_MASK"] \
+        | regs["MAP_STATUS_SHADOW_VALID_MASK"]
+    try:
+        _, _, _, values = _switch_run(generator, False)
+        log("MAP_STATUS reads both active banks 1 while no map is active",
+            values["idle"] == banks)
+        log("the egress map reads bank 1 until its first swap, while the ingress map drains",
+            values["draining"] == valid | draining and values["after"] == valid)
+    except generator.model.ModelError as error:
+        log(f"MAP_STATUS before and during the first switch ({error})", False)
+    try:
+        state, switch, load, values = _switch_run(generator, True)
+        log("a load in the first swap cycle swaps the other map in that cycle",
+            switch["in"] == switch["out"] == load and switch["disarmed"] is None
+            and values["after"] == valid)
+        log("a load in the first swap cycle sets SWITCH_DONE there and not SWITCH_MISSED",
+            state["done"] == [load] and not state["missed"])
+    except generator.model.ModelError as error:
+        log(f"a load in the first swap cycle ({error})", False)
+
 def selftest():
     results = []
 
@@ -2272,6 +2388,8 @@ def selftest():
     selftest_packing(log)
     selftest_out_enable(log)
     selftest_word_numbers(log)
+    selftest_abandoned(log)
+    selftest_switch_rules(log)
     sizes = SIZES["proof"]
     entries = SlotMap(sizes)
     entries.load(SlotMap.table(sizes, {(0, 3): sizes.channels - 1, (1, 3): sizes.channels}))
