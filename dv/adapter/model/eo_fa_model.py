@@ -2319,12 +2319,14 @@ def selftest_abandoned(log):
     log("a load after T - 9 keeps the take: W and the words of the next cell pass over it",
         after.sent == before.sent + 3 and after.count == 1 and skipped == 3)
 
+
 def _switch_run(generator, load_in_swap):
     """MAP_STATUS reads around the first switch of a proof-size adapter.
 
     With load_in_swap both planes' TX_EN are cleared and TX_OFFSET is written
     again so that the transmit timer loads in the ingress map's swap cycle.
-    Returns the switch and the read values by name.
+    Returns the switch state, the switch, its ingress swap cycle as armed and
+    the read values by name.
     """
     builder = generator.CaseBuilder("selftest", "proof", 1, generator.Registers())
     regs = builder.regs
@@ -2344,13 +2346,14 @@ def _switch_run(generator, load_in_swap):
     else:
         reads["draining"] = builder.read("MAP_STATUS", cycle=switch["in"] + 4)
     reads["after"] = builder.read("MAP_STATUS", cycle=switch["out"] + 4)
-    load = switch["in"]
+    swap = switch["in"]
     builder.finish(switch["out"] + 200)
     builder.epoch.run()
     reader = generator.RegisterReader(builder, builder.plan())
     for op in reads.values():
         reader.fill(op)
-    return builder.plan().switch, switch, load, {name: op.values[1] for name, op in reads.items()}
+    values = {name: op.values[1] for name, op in reads.items()}
+    return builder.plan().switch, switch, swap, values
 
 
 def selftest_switch_rules(log):
@@ -2378,6 +2381,7 @@ def selftest_switch_rules(log):
             state["done"] == [load] and not state["missed"])
     except generator.model.ModelError as error:
         log(f"a load in the first swap cycle ({error})", False)
+
 
 def selftest():
     results = []
