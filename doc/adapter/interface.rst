@@ -941,8 +941,8 @@ mapped. MAP_STATUS.ACTIVE_BANK is the ingress map's active bank and
 EGRESS_ACTIVE_BANK the egress map's, which differ only while DRAINING is set.
 LOCK_STATUS.MISMATCHES is the count of mismatches in a row (section 4.2),
 which is 0 while the lock is in HUNT. ACTIVE_VALID is set once either map has
-become active. While no map is active, ACTIVE_BANK and EGRESS_ACTIVE_BANK read
-1, the bank that is not the shadow.
+become active. Until a map's first swap its bank field
+(ACTIVE_BANK or EGRESS_ACTIVE_BANK) reads 1, the bank that is not the shadow.
 PLANE_OFFSET.SEEN is set by the first good header in SYNC after ``rst_n`` and
 cleared while RX_EN is clear.
 
