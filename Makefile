@@ -121,7 +121,7 @@ include dv/tb/ram/ram.mk
 include dv/formal/formal.mk
 include dv/gls/gls.mk
 include dv/adapter/model/model.mk
-include dv/adapter/unit/timing.mk
+include dv/adapter/unit/unit.mk
 
 test: model-test engine-test sched-test ram-test tb-test fa-model-test
 
