@@ -122,6 +122,8 @@ include dv/formal/formal.mk
 include dv/gls/gls.mk
 include dv/adapter/model/model.mk
 include dv/adapter/unit/unit.mk
+include dv/adapter/tb/dpll/dpll.mk
+include dv/adapter/mutants/mutants.mk
 
 test: model-test engine-test sched-test ram-test tb-test fa-model-test
 

@@ -8,6 +8,10 @@ Lines are drawn with shuf from a fixed random source, half from control
 lines and half from data lines of the unit's files, and each line's fault is
 picked from the fixed operator list below. New rows are appended to the
 table; existing rows are never changed.
+
+With --share, one draw covers several units, and --count is split among
+them in proportion to their lines of logic (code lines other than comments
+and blank lines), largest remainder first.
 """
 
 import argparse
@@ -44,6 +48,33 @@ ELABORATION = re.compile(r"begin\s*:|\$error|\$fatal|genvar|\bfor \(|assert|loca
 CONTROL_HINT = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\bstate\b|_state\b")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|"
                   r"typedef|assert|assume|cover|function|endfunction|end\b|begin\b|\)|\()")
+
+
+def logic_lines(path):
+    count = 0
+    in_block_comment = False
+    for text in path.read_text().splitlines():
+        stripped = text.strip()
+        if "/*" in stripped:
+            in_block_comment = True
+        if in_block_comment:
+            if "*/" in stripped:
+                in_block_comment = False
+            continue
+        if stripped and not stripped.startswith("//"):
+            count += 1
+    return count
+
+
+def split_count(count, sizes):
+    """Shares of count in proportion to sizes, by largest remainder."""
+    total = sum(sizes.values())
+    exact = {unit: count * size / total for unit, size in sizes.items()}
+    shares = {unit: int(value) for unit, value in exact.items()}
+    order = sorted(exact, key=lambda unit: (shares[unit] - exact[unit], unit))
+    for unit in order[:count - sum(shares.values())]:
+        shares[unit] += 1
+    return shares
 
 
 def candidates(path):
@@ -86,41 +117,69 @@ def pick_operator(code, seed):
     return name, re.sub(pattern, replacement, code, count=1)
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", required=True)
-    parser.add_argument("--count", type=int, required=True)
-    parser.add_argument("--seed", default="euphonia-otn")
-    parser.add_argument("files", nargs="+", type=Path)
-    args = parser.parse_args()
-
-    rows = TABLE.read_text().splitlines() if TABLE.exists() else []
-    if not rows:
-        rows = [NOTE, "id\tunit\tfile\tline\toperator\told\tnew\ttest"]
-    next_id = max([int(row.split("\t")[0][1:]) for row in rows if row.startswith("M")] + [0])
-
+def draw(unit, count, files, seed):
+    """(path, line) pairs of one unit, half of them control lines."""
     control, data = [], []
-    for path in args.files:
+    for path in files:
         file_control, file_data = candidates(path)
         control += [(path, line) for line in file_control]
         data += [(path, line) for line in file_data]
 
-    wanted_control = (args.count + 1) // 2
-    wanted_data = args.count - wanted_control
+    wanted_control = (count + 1) // 2
+    wanted_data = count - wanted_control
     chosen = []
     for pool, wanted, kind in ((control, wanted_control, "control"), (data, wanted_data, "data")):
-        order = shuf_lines(range(len(pool)), f"{args.seed}-{args.unit}-{kind}")
+        order = shuf_lines(range(len(pool)), f"{seed}-{unit}-{kind}")
         chosen += [pool[index] for index in order[:wanted]]
+    return chosen
 
-    for path, line in chosen:
-        text = path.read_text().splitlines()[line - 1]
-        code = text.split("//")[0].rstrip()
-        operator, mutated = pick_operator(code, f"{args.seed}-{path}-{line}")
-        rows.append("\t".join([f"M{next_id + 1:02d}", args.unit, str(path), str(line), operator,
-                               code.strip(), mutated.strip(), "-"]))
-        next_id += 1
 
-    TABLE.write_text("\n".join(rows) + "\n")
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit")
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--seed", default="euphonia-otn")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--prefix", default="M", help="row identifier prefix")
+    parser.add_argument("--share", action="append", default=[], metavar="UNIT=FILE,...",
+                        help="a unit and its files, drawn in proportion to its lines of logic")
+    parser.add_argument("files", nargs="*", type=Path)
+    args = parser.parse_args()
+
+    if args.share:
+        if args.unit or args.files:
+            parser.error("--share takes the place of --unit and the files")
+        units = {}
+        for share in args.share:
+            unit, _, names = share.partition("=")
+            units[unit] = [Path(name) for name in names.split(",") if name]
+        sizes = {unit: sum(logic_lines(path) for path in files) for unit, files in units.items()}
+        shares = split_count(args.count, sizes)
+        for unit in units:
+            print(f"{unit}: {sizes[unit]} lines of logic, {shares[unit]} rows")
+        plan = [(unit, shares[unit], units[unit]) for unit in units]
+    elif args.unit and args.files:
+        plan = [(args.unit, args.count, args.files)]
+    else:
+        parser.error("give --unit and the files, or --share")
+
+    rows = args.table.read_text().splitlines() if args.table.exists() else []
+    if not rows:
+        rows = [NOTE, "id\tunit\tfile\tline\toperator\told\tnew\ttest"]
+    identity = re.compile(rf"^{re.escape(args.prefix)}(\d+)\t")
+    next_id = max([int(match.group(1)) for match in map(identity.match, rows) if match] + [0])
+
+    for unit, count, files in plan:
+        for path, line in draw(unit, count, files, args.seed):
+            text = path.read_text().splitlines()[line - 1]
+            code = text.split("//")[0].rstrip()
+            operator, mutated = pick_operator(code, f"{args.seed}-{path}-{line}")
+            rows.append("\t".join([f"{args.prefix}{next_id + 1:02d}", unit, str(path), str(line),
+                                   operator, code.strip(), mutated.strip(), "-"]))
+            next_id += 1
+
+    args.table.parent.mkdir(parents=True, exist_ok=True)
+    args.table.write_text("\n".join(rows) + "\n")
 
 
 if __name__ == "__main__":

@@ -2,7 +2,7 @@
 # ----------------------------------------------------------------------------
 # eo_run_mutants.py : apply each mutant to a copy and run its test
 # ----------------------------------------------------------------------------
-"""Run the deliberate one-line bugs of mutants.tsv.
+"""Run the deliberate one-line bugs of a mutant table.
 
 Each mutant is applied to its own copy of the sources under BUILD/mutants and
 run against the test named in its row. A mutant is killed when that test
@@ -26,6 +26,12 @@ so make can run the mutants in parallel with the cases, and --summary then
 reads those files. With --find, each row whose test is '-' is run against the
 candidate tests in order and the first test that kills it is written back,
 and --trial runs rows against another test without changing the table.
+
+--table picks the table, the element's by default. The fabric adapter's
+table names unit:NAME for a unit testbench run (build/fa_unit/NAME.log) and
+dpll:SIZE/CASE for a clock recovery testbench case
+(build/fa_dpll/results/SIZE/CASE.log), and its mutants are worked on under
+BUILD/fa_mutants.
 """
 
 import argparse
@@ -62,6 +68,56 @@ UNIT_CANDIDATES = {
     "credit":   CREDIT_CANDIDATES + TOP_CANDIDATES,
 }
 
+# Adapter candidates: the runs whose testbench holds the unit, shortest first
+FA_RECEIVE = ["unit:receive_proof", "unit:receive_full"]
+FA_INGRESS = ["unit:ingress_proof_1", "unit:ingress_proof_2", "unit:ingress_proof_3",
+              "unit:ingress_load_2", "unit:ingress_full_1", "unit:ingress_full_2"]
+FA_EGRESS = ["unit:egress_proof", "unit:egress_full"]
+FA_DPLL_CASES = ["acquire_track", "lock_unlock", "clamp", "every_cycle", "field_extremes",
+                 "forced_waits", "holdover", "reset_traffic", "shadow", "thresholds",
+                 "random_long"]
+FA_DPLL = [f"dpll:{size}/{case}" for size in ("proof", "full") for case in FA_DPLL_CASES]
+FA_UNIT_CANDIDATES = {
+    "timer":       FA_RECEIVE,
+    "link_rx":     FA_RECEIVE,
+    "slot_maps":   ["unit:slot_maps_proof", "unit:slot_maps_full"],
+    "ingress":     FA_INGRESS,
+    "segmenter":   FA_INGRESS,
+    "reassembler": FA_EGRESS,
+    "playout":     FA_EGRESS,
+    "dpll":        FA_DPLL,
+    "csr":         ["unit:csr_proof", "unit:csr_full"],
+}
+
+
+class Profile:
+    """What a table's rows need: work folder, case links, candidates, setup."""
+
+    def __init__(self, folder, links, candidates, default, setup):
+        self.folder = folder
+        self.links = links
+        self.candidates = candidates
+        self.default = default
+        self.setup = setup
+
+
+PROFILES = {
+    "dv/mutants/mutants.tsv": Profile(
+        "mutants", ["cases"], UNIT_CANDIDATES, TOP_CANDIDATES,
+        ["build/cases/full/.generated", "build/cases/proof/.generated"]),
+    "dv/adapter/mutants/mutants.tsv": Profile(
+        "fa_mutants", ["fa_unit/cases", "fa_dpll/cases"], FA_UNIT_CANDIDATES, [],
+        ["fa-unit-cases", "fa-dpll-cases"]),
+}
+
+
+def profile_of(table):
+    try:
+        name = str(table.resolve().relative_to(ROOT))
+    except ValueError:
+        name = str(table)
+    return PROFILES.get(name, PROFILES["dv/mutants/mutants.tsv"])
+
 # Outcome names in the count line
 LABELS = {"proved": "proved equivalent", "survivor": "surviving"}
 
@@ -70,17 +126,17 @@ LABELS = {"proved": "proved equivalent", "survivor": "surviving"}
 # ============================================================================
 
 
-def read_table():
-    lines = TABLE.read_text().splitlines()
+def read_table(table):
+    lines = table.read_text().splitlines()
     notes = [line for line in lines if line.startswith("#")]
     body = [line for line in lines if line and not line.startswith("#")]
     header = body[0].split("\t")
     return notes, header, [dict(zip(header, line.split("\t"))) for line in body[1:]]
 
 
-def write_table(notes, header, rows):
+def write_table(table, notes, header, rows):
     text = notes + ["\t".join(header)] + ["\t".join(row[key] for key in header) for row in rows]
-    TABLE.write_text("\n".join(text) + "\n")
+    table.write_text("\n".join(text) + "\n")
 
 
 def log_target(test):
@@ -91,6 +147,10 @@ def log_target(test):
         return f"build/equiv/{name}/status"
     if kind == "sched":
         return f"build/sched_results/{name}.log"
+    if kind == "unit":
+        return f"build/fa_unit/{name}.log"
+    if kind == "dpll":
+        return f"build/fa_dpll/results/{name}.log"
     return f"build/engine_results/{name}.log"
 
 
@@ -127,9 +187,10 @@ def locate(lines, row):
 
 
 def elsewhere(row):
-    """Where else in rtl/ the old text stands, as a hint for the table."""
+    """Where else in the file's folder the old text stands, as a hint for the table."""
     wanted = code_of(row["old"])
-    places = [f"{path.relative_to(ROOT)}:{number}" for path in sorted((ROOT / "rtl").glob("*.sv"))
+    folder = (ROOT / row["file"]).parent
+    places = [f"{path.relative_to(ROOT)}:{number}" for path in sorted(folder.glob("*.sv"))
               for number, text in enumerate(path.read_text().splitlines(), 1)
               if code_of(text) == wanted and str(path.relative_to(ROOT)) != row["file"]]
     return f" (the same text stands at {', '.join(places)})" if places else ""
@@ -156,13 +217,13 @@ def find_line(row):
     return lines, number, problem
 
 
-def prepare(row, build):
+def prepare(row, build, profile):
     """Copy of the sources with the mutant applied, or None and the reason."""
     lines, number, problem = find_line(row)
     if problem:
         return None, None, problem
 
-    work = build / "mutants" / row["id"]
+    work = build / profile.folder / row["id"]
     source = work / "src"
     if source.exists():
         shutil.rmtree(source)
@@ -174,7 +235,9 @@ def prepare(row, build):
         else:
             shutil.copy2(ROOT / name, source / name)
     (source / "build").mkdir()
-    (source / "build" / "cases").symlink_to((build / "cases").resolve())
+    for link in profile.links:
+        (source / "build" / link).parent.mkdir(parents=True, exist_ok=True)
+        (source / "build" / link).symlink_to((build / link).resolve())
 
     lines[number - 1] = mutate(lines[number - 1], row)
     (source / row["file"]).write_text("".join(lines))
@@ -209,9 +272,12 @@ def run_test(source, test, timeout):
     if not log.exists():
         return "build error" if status else "no log"
     verdict = log.read_text().strip().splitlines()[-1]
-    # The logs mark a wall-clock stop, which is no kill
+    # The logs mark a wall-clock stop and a testbench that did not build,
+    # neither of which is a kill
     if "timed out" in verdict or "status 124" in verdict:
         return "timeout"
+    if "build error" in verdict:
+        return "build error"
     return "killed" if verdict.startswith("FAIL") else "survived"
 
 
@@ -237,7 +303,7 @@ def settle(outcome, detail):
     return outcome
 
 
-def run_row(row, build, find, timeout, check_baseline=True, trial=None):
+def run_row(row, build, profile, find, timeout, check_baseline=True, trial=None):
     """Outcome of one row as (outcome, detail, line number)."""
     if trial:
         row = dict(row, test=trial)
@@ -254,14 +320,14 @@ def run_row(row, build, find, timeout, check_baseline=True, trial=None):
             return "waived", "reason in the table notes", moved
         return "equivalence", row["test"], moved
 
-    source, number, problem = prepare(row, build)
+    source, number, problem = prepare(row, build, profile)
     if problem:
         return problem.split(":")[0], problem, None
     moved = number if number != int(row["line"]) else None
     if row["test"] != "-":
         tests = [row["test"]]
     elif find:
-        tests = UNIT_CANDIDATES.get(row["unit"], TOP_CANDIDATES)
+        tests = profile.candidates.get(row["unit"], profile.default)
     else:
         return "untested", "no catching test recorded", moved
 
@@ -285,8 +351,8 @@ def run_row(row, build, find, timeout, check_baseline=True, trial=None):
 # ============================================================================
 
 
-def result_path(build, identity):
-    return build / "mutants" / f"{identity}.result"
+def result_path(build, profile, identity):
+    return build / profile.folder / f"{identity}.result"
 
 
 def write_result(path, outcome, detail, moved):
@@ -304,7 +370,7 @@ def read_result(path):
     return outcome, detail, int(moved) if moved else None
 
 
-def report(rows, outcomes, update_lines, passing=("killed", "proved"),
+def report(table, rows, outcomes, update_lines, passing=("killed", "proved"),
            known=("survivor", "waived")):
     tally = {outcome: 0 for outcome in passing + known}
     passed = 0
@@ -322,7 +388,7 @@ def report(rows, outcomes, update_lines, passing=("killed", "proved"),
             failed += 1
     gone = [row["id"] for row in rows if outcomes[row["id"]][0] == "line gone"]
     if gone:
-        print(f"line gone in {' '.join(gone)}: remove these rows from {TABLE.name}")
+        print(f"line gone in {' '.join(gone)}: remove these rows from {table.name}")
 
     # Every row is counted once, so the counts add up to the rows of the table.
     # Waived and surviving rows are neither passes nor failures.
@@ -355,14 +421,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--build", type=Path, default=ROOT / "build")
+    parser.add_argument("--table", type=Path, default=TABLE)
     args = parser.parse_args()
 
-    notes, header, rows = read_table()
+    profile = profile_of(args.table)
+    notes, header, rows = read_table(args.table)
     chosen = [row for row in rows if (not args.unit or row["unit"] in args.unit) and
               (not args.id or row["id"] in args.id) and (not args.find or row["test"] == "-")]
     if args.id and len(chosen) != len(set(args.id)):
         missing = set(args.id) - {row["id"] for row in chosen}
-        print(f"no row {' '.join(sorted(missing))} in {TABLE.name}")
+        print(f"no row {' '.join(sorted(missing))} in {args.table.name}")
         return 1
 
     if args.check:
@@ -372,9 +440,10 @@ def main():
             moved = number if number and number != int(row["line"]) else None
             outcomes[row["id"]] = (problem.split(":")[0], problem, None) if problem \
                 else ("found", f"{row['file']}:{number}", moved)
-        failed = report(chosen, outcomes, args.update_lines, passing=("found",), known=())
+        failed = report(args.table, chosen, outcomes, args.update_lines, passing=("found",),
+                        known=())
         if args.update_lines:
-            write_table(notes, header, rows)
+            write_table(args.table, notes, header, rows)
         return 0 if failed == 0 else 1
 
     # One mutant for make, whose baseline is checked in the summary
@@ -382,7 +451,7 @@ def main():
         if len(chosen) != 1:
             print("--result takes exactly one --id")
             return 1
-        outcome, detail, moved = run_row(chosen[0], args.build, False, args.timeout,
+        outcome, detail, moved = run_row(chosen[0], args.build, profile, False, args.timeout,
                                          check_baseline=False)
         write_result(args.result, outcome, detail, moved)
         print(f"{chosen[0]['id']} {outcome} {detail}")
@@ -391,14 +460,13 @@ def main():
     if args.summary:
         outcomes = {}
         for row in chosen:
-            outcome, detail, moved = read_result(result_path(args.build, row["id"]))
+            outcome, detail, moved = read_result(result_path(args.build, profile, row["id"]))
             outcomes[row["id"]] = (settle(outcome, detail), detail, moved)
     else:
-        subprocess.run(["make", "-C", str(ROOT), "build/cases/full/.generated",
-                        "build/cases/proof/.generated"], check=True, capture_output=True)
+        subprocess.run(["make", "-C", str(ROOT)] + profile.setup, check=True, capture_output=True)
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             results = list(pool.map(
-                lambda row: run_row(row, args.build, args.find, args.timeout,
+                lambda row: run_row(row, args.build, profile, args.find, args.timeout,
                                     trial=args.trial), chosen))
         outcomes = {row["id"]: (settle(outcome, detail), detail, moved)
                     for row, (outcome, detail, moved) in zip(chosen, results)}
@@ -408,9 +476,9 @@ def main():
                 if outcome == "killed" and row["test"] == "-":
                     row["test"] = detail
 
-    failed = report(chosen, outcomes, args.update_lines)
+    failed = report(args.table, chosen, outcomes, args.update_lines)
     if args.find or args.update_lines:
-        write_table(notes, header, rows)
+        write_table(args.table, notes, header, rows)
     return 0 if failed == 0 else 1
 
 

@@ -252,9 +252,14 @@ $(FA_UNIT_BUILD)/ingress_lint.log: $(FA_INGRESS_RTL) $(FA_INGRESS_WRAPPER) $(FA_
 FA_UNIT_LOGS := $(foreach run,$(FA_UNIT_RUNS),$(FA_UNIT_BUILD)/$(call fa_unit_field,$(run),1).log) \
                 $(FA_UNIT_LINTS:%=$(FA_UNIT_BUILD)/%.log)
 
-.PHONY: fa-unit-test fa-unit-logs fa-ingress-formal
+FA_UNIT_CASES := $(sort $(foreach run,$(FA_UNIT_RUNS),$(if $(call fa_unit_field,$(run),3), \
+                 $(FA_UNIT_BUILD)/cases/$(call fa_unit_field,$(run),3).cyc)))
+
+.PHONY: fa-unit-test fa-unit-logs fa-unit-cases fa-ingress-formal
 
 fa-unit-logs: $(FA_UNIT_LOGS)
+
+fa-unit-cases: $(FA_UNIT_CASES)
 
 fa-unit-test:
 	+@$(MAKE) --no-print-directory -k fa-unit-logs > /dev/null 2>&1; \
