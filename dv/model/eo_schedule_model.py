@@ -6,7 +6,7 @@
 import argparse
 import os
 import sys
-from dataclasses import dataclass
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -145,6 +145,11 @@ def tree_latency(ports=PORTS):
     return ((ports - 1).bit_length() + 1) // 2
 
 
+def pass_cycles(ports=PORTS):
+    """Cycles of the demand check and stuffing passes together."""
+    return 2 * ports * ports + 8
+
+
 @dataclass
 class Work:
     searches: int = 0
@@ -152,6 +157,11 @@ class Work:
     walk_steps: int = 0
     units: int = 0
     level_starts: int = 0
+    found_layers: int = 0
+    failed_layers: int = 0
+    search_ends: int = 0
+    first_unit: "Work" = None
+    unit_ends: list = field(default_factory=list)
 
     def cycles(self, ports=PORTS):
         # Cycle costs assumed for the engine steps, as in the specification
@@ -159,6 +169,22 @@ class Work:
         return (self.searches * (latency + 2) + self.search_layers * (latency + 2)
                 + self.walk_steps + self.units * (latency + 7)
                 + self.level_starts * (ports + 1))
+
+    def steps(self, ports=PORTS):
+        """Count and cycles of every step kind, at the RTL cost of each step."""
+        latency = tree_latency(ports)
+        return [
+            ("level_start", self.level_starts, ports + 1),
+            ("search_start", self.searches, 1),
+            ("search_layer", self.found_layers, latency + 1),
+            ("failed_layer", self.failed_layers, 1),
+            ("search_end", self.search_ends, latency),
+            ("walk_step", self.walk_steps, 1),
+            ("permutation", self.units, 3),
+        ]
+
+    def exact_cycles(self, ports=PORTS):
+        return sum(count * cost for _, count, cost in self.steps(ports))
 
 
 class _Matcher:
@@ -213,7 +239,9 @@ class _Matcher:
             new_columns = reached & ~visited
             self.work.search_layers += 1
             if not new_columns:
+                self.work.failed_layers += 1
                 break
+            self.work.found_layers += 1
             visited |= new_columns
 
             # Cost of freeing each frontier row from the column it holds
@@ -256,6 +284,7 @@ class _Matcher:
             return False
 
         # Walk back with the matching as it stood when the search ended
+        self.work.search_ends += 1
         path = []
         column = found[1]
         while True:
@@ -325,6 +354,9 @@ def decompose(stuffed, demand, capacity=CAPACITY, work=None, trace=None):
                 matcher.match_column[j] = -1
                 matcher.free_columns |= 1 << j
         matcher.work.units += 1
+        matcher.work.unit_ends.append(matcher.work.exact_cycles(ports))
+        if matcher.work.units == 1:
+            matcher.work.first_unit = replace(matcher.work, unit_ends=[])
         if trace is not None:
             trace.append(f"permutation {len(stream)} weight {weight}")
         stream.append((perm, weight, counts))
@@ -391,6 +423,7 @@ class Result:
     stuffed: np.ndarray = None
     stream: list = None
     calendar: Calendar = None
+    work: Work = None
 
     @property
     def perm_count(self):
@@ -404,12 +437,13 @@ def run(demand, frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
     if error:
         return Result(demand, STATUS_DEMAND_ERROR, error.code)
     stuffed = stuff(demand, capacity)
+    work = Work()
     try:
-        stream = decompose(stuffed, demand, capacity)
+        stream = decompose(stuffed, demand, capacity, work=work)
     except InternalError as fault:
         return Result(demand, STATUS_INTERNAL_ERROR, fault.row, stuffed)
     return Result(demand, STATUS_OK, 0, stuffed, stream,
-                  spread(stream, frame_slots, control_period))
+                  spread(stream, frame_slots, control_period), work)
 
 
 def cycle_bound(demand, frame_slots=FRAME_SLOTS, control_period=CONTROL_PERIOD):
@@ -525,11 +559,33 @@ def write_summary(path, result):
         handle.write(f"error_index {result.error_index}\n")
 
 
-def write_case(prefix, result):
+def write_steps(path, work, ports=PORTS, capacity=CAPACITY):
+    """Step counts and cycles of a completed run, counted from the cycle of START.
+
+    A step line holds the name, the count up to the first shadow row, the
+    count in the run and the cycles of one step. first_row is the cycle in
+    which the first row is presented to the shadow, and every end line the
+    cycle in which a permutation step ends, in stream order.
+    """
+    passes = pass_cycles(ports)
+    steps = [("passes", 1, 1, passes)]
+    steps += [(name, first_count, count, cost)
+              for (name, count, cost), (_, first_count, _)
+              in zip(work.steps(ports), work.first_unit.steps(ports))]
+    steps.append(("spread_row", 1, capacity, 1))
+    with open(path, "w") as handle:
+        for name, first_count, count, cost in steps:
+            handle.write(f"{name} {first_count} {count} {cost}\n")
+        handle.write(f"first_row {sum(count * cost for _, count, _, cost in steps)}\n")
+        handle.writelines(f"end {passes + end}\n" for end in work.unit_ends)
+
+
+def write_case(prefix, result, ports=None, capacity=CAPACITY):
     directory = os.path.dirname(prefix)
     if directory:
         os.makedirs(directory, exist_ok=True)
     calendar_path = prefix + ".cal.hex"
+    steps_path = prefix + ".steps.txt"
     write_demand(prefix + ".demand.hex", result.demand)
     write_stream(prefix + ".perm.hex", result.stream or [])
     write_summary(prefix + ".sum.txt", result)
@@ -538,6 +594,10 @@ def write_case(prefix, result):
         write_calendar(calendar_path, result.calendar)
     elif os.path.exists(calendar_path):
         os.remove(calendar_path)
+    if result.work is not None:
+        write_steps(steps_path, result.work, ports or len(result.demand), capacity)
+    elif os.path.exists(steps_path):
+        os.remove(steps_path)
 
 
 # ============================================================================
@@ -775,6 +835,7 @@ def selftest():
             _end_column_case(), log)
     _expect("decompose: level order and wanted pairs on a 2 x 2 case",
             _level_case(), log)
+    _expect("work: step counts and cycles of the 2 x 2 case", _step_case(), log)
 
     # Every check fails on a broken result
     result = run(random_full_demand(2))
@@ -884,6 +945,25 @@ def _level_case():
     demand = np.array([[5, 1], [1, 5]])
     stream = decompose(demand, demand, capacity=6)
     return stream == [([0, 1], 4, [4, 4]), ([1, 0], 1, [1, 1]), ([0, 1], 1, [1, 1])]
+
+
+def _step_case():
+    # Level 2 matches the diagonal in two one-layer searches. Row 0 then
+    # fails at levels 2 and 1, and levels 1 and 0 start. Level 0 takes two
+    # one-layer searches for each of the last two permutations. With N = 2
+    # a layer costs 2 cycles and a search end 1.
+    work = Work()
+    demand = np.array([[5, 1], [1, 5]])
+    decompose(demand, demand, capacity=6, work=work)
+    counts = {name: count for name, count, _ in work.steps(2)}
+    first = {name: count for name, count, _ in work.first_unit.steps(2)}
+    return (counts == {"level_start": 3, "search_start": 8, "search_layer": 6,
+                       "failed_layer": 2, "search_end": 6, "walk_step": 6,
+                       "permutation": 3}
+            and first == {"level_start": 1, "search_start": 2, "search_layer": 2,
+                          "failed_layer": 0, "search_end": 2, "walk_step": 2,
+                          "permutation": 1}
+            and work.unit_ends == [16, 39, 52] and work.exact_cycles(2) == 52)
 
 
 def _internal_error_case():

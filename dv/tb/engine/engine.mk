@@ -54,6 +54,8 @@ $(ENGINE_BUILD)/proof/Veo_engine_tb: $(call coverage_stamp,$(ENGINE_BUILD)/proof
 # ============================================================================
 # Vectors
 # ============================================================================
+# Each summary rule writes every file of its prefix, the step cycles in
+# .steps.txt included.
 
 $(ENGINE_VECTORS)/seed%.sum.txt: $(ENGINE_MODEL)
 	@$(PYTHON) $(ENGINE_MODEL) --seed $* --out $(ENGINE_VECTORS)/seed$* > /dev/null
@@ -143,11 +145,13 @@ $(eval $(call engine_case,proof_late_abort_5,proof,proof_case_late_abort,,$(ENGI
 ENGINE_SEEN_RESERVED := shadow row 633 after
 ENGINE_SEEN_SELECT   := write to row 633 .spread
 ENGINE_SEEN_COUNT    := perm_count [0-9]+. expected [0-9]+$$$$
+ENGINE_SEEN_STEPS    := first row presented in cycle 2525 of the run. expected 2524
 ENGINE_SEEN_INDEX    := error_index 17. expected 18
 
 $(eval $(call engine_fault,fault_reserved_bit,reserved_bit,seed1,,$(ENGINE_SEEN_RESERVED)))
 $(eval $(call engine_fault,fault_select_bit,select_bit,seed2,,$(ENGINE_SEEN_SELECT)))
 $(eval $(call engine_fault,fault_perm_count,perm_count,seed1,,$(ENGINE_SEEN_COUNT)))
+$(eval $(call engine_fault,fault_step_cycles,step_cycles,seed1,,$(ENGINE_SEEN_STEPS)))
 $(eval $(call engine_fault,fault_error_index,error_index,case_row_over,case_full_port,$(ENGINE_SEEN_INDEX)))
 
 $(foreach seed,$(ENGINE_SPACING_SEEDS),\
@@ -157,7 +161,8 @@ ENGINE_LOGS := $(addprefix $(ENGINE_RESULTS)/, \
     $(ENGINE_SEEDS:%=seed%.log) zero.log single_perm.log full_port.log row_over.log \
     column_over.log seed3_abort.log $(ENGINE_PROOF_SEEDS:%=proof_seed%.log) \
     proof_row_over.log proof_column_over.log proof_late_abort.log proof_late_abort_5.log \
-    fault_reserved_bit.log fault_select_bit.log fault_perm_count.log fault_error_index.log)
+    fault_reserved_bit.log fault_select_bit.log fault_perm_count.log fault_step_cycles.log \
+    fault_error_index.log)
 ENGINE_TARGET2_LOGS := $(ENGINE_SEEDS:%=$(ENGINE_RESULTS)/seed%.log)
 ENGINE_SPACING_LOGS := $(ENGINE_SPACING_SEEDS:%=$(ENGINE_RESULTS)/spacing/seed%.log)
 

@@ -8,7 +8,7 @@ import os
 import shutil
 import sys
 
-SUFFIXES = (".demand.hex", ".cal.hex", ".perm.hex", ".sum.txt")
+SUFFIXES = (".demand.hex", ".cal.hex", ".perm.hex", ".sum.txt", ".steps.txt")
 
 # Row 633 is spread index 1, so the fault sits in the first permutation
 FAULT_ROW = 633
@@ -47,6 +47,17 @@ def corrupt(prefix, fault):
         summary = read_lines(prefix + ".sum.txt")
         summary[0] = f"perm_count {int(summary[0].split()[1]) + 1}"
         write_lines(prefix + ".sum.txt", summary)
+        steps = read_lines(prefix + ".steps.txt")
+        write_lines(prefix + ".steps.txt", steps + steps[-1:])
+    elif fault == "step_cycles":
+        # One cycle less up to the first row and every permutation step end
+        lines = []
+        for line in read_lines(prefix + ".steps.txt"):
+            name, *values = line.split()
+            if name in ("first_row", "end"):
+                line = f"{name} {int(values[0]) - 1}"
+            lines.append(line)
+        write_lines(prefix + ".steps.txt", lines)
     elif fault == "error_index":
         summary = read_lines(prefix + ".sum.txt")
         summary[2] = f"error_index {int(summary[2].split()[1]) + 1}"
@@ -58,7 +69,8 @@ def main(argv=None):
     parser.add_argument("--source", required=True, help="prefix of the good vector set")
     parser.add_argument("--out", required=True, help="prefix of the corrupted copy")
     parser.add_argument("--fault", required=True,
-                        choices=("reserved_bit", "select_bit", "perm_count", "error_index"))
+                        choices=("reserved_bit", "select_bit", "perm_count", "step_cycles",
+                                 "error_index"))
     args = parser.parse_args(argv)
 
     directory = os.path.dirname(args.out)

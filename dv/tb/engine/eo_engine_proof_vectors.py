@@ -40,12 +40,13 @@ def run(demand):
     if error:
         return model.Result(demand, model.STATUS_DEMAND_ERROR, error.code)
     stuffed = model.stuff(demand, CAPACITY)
+    work = model.Work()
     try:
-        stream = model.decompose(stuffed, demand, CAPACITY)
+        stream = model.decompose(stuffed, demand, CAPACITY, work=work)
     except model.InternalError as fault:
         return model.Result(demand, model.STATUS_INTERNAL_ERROR, fault.row, stuffed)
     calendar = model.spread(stream, SLOTS, CONTROL)
-    return model.Result(demand, model.STATUS_OK, 0, stuffed, stream, calendar)
+    return model.Result(demand, model.STATUS_OK, 0, stuffed, stream, calendar, work)
 
 
 def padded(result):
@@ -59,7 +60,8 @@ def padded(result):
     if result.calendar is not None:
         calendar = model.Calendar(np.pad(result.calendar.select, ((0, 0), (0, extra))),
                                   np.pad(result.calendar.reserved, ((0, 0), (0, extra))))
-    return model.Result(demand, result.status, result.error_index, None, stream, calendar)
+    return model.Result(demand, result.status, result.error_index, None, stream, calendar,
+                        result.work)
 
 
 def main(argv=None):
@@ -77,7 +79,7 @@ def main(argv=None):
     else:
         demand = directed(args.case)
     result = run(demand)
-    model.write_case(args.out, padded(result))
+    model.write_case(args.out, padded(result), PORTS, CAPACITY)
     print(f"{args.out}: status {result.status}, perm_count {result.perm_count}, "
           f"error_index {result.error_index}")
     return 0

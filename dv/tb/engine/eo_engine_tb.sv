@@ -129,10 +129,14 @@ module eo_engine_tb #(
   longint unsigned           start_cycle;
   longint unsigned           abort_cycle;
   longint unsigned           busy_fall_cycle;
+  int                        start_phase;
+  longint unsigned           first_present_cycle;
+  int                        first_present_phase;
   longint unsigned           first_write_cycle;
   longint unsigned           last_write_cycle;
   int unsigned               write_total;
   int unsigned               write_count[SLOTS];
+  longint unsigned           write_cycle[SLOTS];
   cal_entry_t [PORTS-1:0]    written_row[SLOTS];
   int unsigned               late_busy;
   int unsigned               early_valid;
@@ -146,6 +150,8 @@ module eo_engine_tb #(
 
   task automatic clear_run_record();
     run_ended             = 0;
+    first_present_cycle   = 0;
+    first_present_phase   = -1;
     first_write_cycle     = 0;
     last_write_cycle      = 0;
     write_total           = 0;
@@ -158,7 +164,10 @@ module eo_engine_tb #(
     finish_pulses         = 0;
     finishes_after_abort  = 0;
     abort_taken           = 0;
-    foreach (write_count[row]) write_count[row] = 0;
+    foreach (write_count[row]) begin
+      write_count[row] = 0;
+      write_cycle[row] = 0;
+    end
   endtask
 
   always @(posedge clk) begin
@@ -175,6 +184,10 @@ module eo_engine_tb #(
 
     if (rst_n) begin
       // Shadow writes
+      if (write_bus.valid && run_open && !run_ended && first_present_cycle == 0) begin
+        first_present_cycle = cycle;
+        first_present_phase = int'(timer_bus.cycle);
+      end
       if (write_bus.valid && write_bus.ready) begin
         if (!run_open || run_ended) begin
           fail($sformatf("shadow write to row %0d with no run busy", write_bus.row));
@@ -185,6 +198,7 @@ module eo_engine_tb #(
           last_write_cycle = cycle;
           write_total++;
           write_count[int'(write_bus.row)]++;
+          write_cycle[int'(write_bus.row)] = cycle;
           written_row[int'(write_bus.row)] = write_bus.entry;
         end
       end
@@ -215,6 +229,7 @@ module eo_engine_tb #(
         clear_run_record();
         run_open    = 1;
         start_cycle = cycle;
+        start_phase = int'(timer_bus.cycle);
       end
       if (engine_bus.abort) begin
         abort_cycle = cycle;
@@ -333,6 +348,7 @@ module eo_engine_tb #(
   // behind a mismatching row.
 
   int spread_index[SLOTS];
+  int spread_row[CAPACITY];
 
   function automatic void build_spread_index();
     int width = $clog2(SLOTS);
@@ -344,6 +360,7 @@ module eo_engine_tb #(
         reversed |= ((n >> position) & 1) << (width - 1 - position);
       end
       spread_index[SLOTS-1-reversed] = n;
+      spread_row[n] = SLOTS - 1 - reversed;
     end
   endfunction
 
@@ -458,6 +475,101 @@ module eo_engine_tb #(
     $display("writes: %0d taken, %0d rows missing, %0d repeated, %0d differ", write_total,
              missing, repeated, differ);
   endtask
+
+  // ==========================================================================
+  // Step cycles
+  // ==========================================================================
+  // Spans are counted from the cycle in which START takes effect, which is
+  // the cycle of its pulse. The shadow bank serves the crossbar and the
+  // credit scheduler in cycles 0 and 4 of a slot, and nothing else asks for
+  // it during a run here, so a row presented in one of those cycles is
+  // written one cycle later and any other row at once.
+
+  function automatic int slot_phase(longint unsigned at);
+    return int'((longint'(start_phase) + at - start_cycle) % longint'(CYCLES_PER_SLOT));
+  endfunction
+
+  function automatic longint unsigned bank_wait(longint unsigned at);
+    int phase = slot_phase(at);
+    return phase == CAL_XBAR_READ_CYC || phase == CAL_SCHED_READ_CYC ? 1 : 0;
+  endfunction
+
+  function automatic void print_steps(engine_vectors vectors);
+    foreach (vectors.step_names[k]) begin
+      $display("  %-12s first %6d  run %6d  x %0d cycles", vectors.step_names[k],
+               vectors.first_steps[k], vectors.run_steps[k], vectors.step_cycles[k]);
+    end
+  endfunction
+
+  function automatic void check_first_row(engine_vectors vectors);
+    longint unsigned span;
+    longint unsigned waited;
+    if (first_present_cycle == 0 || first_write_cycle < first_present_cycle) begin
+      fail("no first row presented in a completed run");
+      return;
+    end
+    span   = first_present_cycle - start_cycle + 1;
+    waited = first_write_cycle - first_present_cycle;
+    $display("steps %s: first row presented in cycle %0d (model %0d), slot cycle %0d, wait %0d",
+             vectors.prefix, span, vectors.first_row, first_present_phase, waited);
+    if (span != longint'(vectors.first_row)) begin
+      fail($sformatf("first row presented in cycle %0d of the run, expected %0d", span,
+                     vectors.first_row));
+      print_steps(vectors);
+    end
+    if (waited != bank_wait(first_present_cycle)) begin
+      fail($sformatf("first row presented in slot cycle %0d written %0d cycles later",
+                     first_present_phase, waited));
+    end
+  endfunction
+
+  // Rows follow in stream order, one a cycle, and the first row of a
+  // permutation comes no earlier than the cycle after its step ends. The
+  // engine can also wait for the permutation FIFO, which no step counts, so
+  // the write cycles are exact only up to the first permutation whose step
+  // overlaps rows still to be written of as many earlier permutations as the
+  // FIFO holds. From there on a row may only come later than this schedule.
+  function automatic void check_row_timing(engine_vectors vectors);
+    int              depth = int'(u_unit.PERM_FIFO_DEPTH);
+    int              exact_until = int'(vectors.perm_count);
+    int              n = 0;
+    int              pending;
+    int              row;
+    int              off = 0;
+    bit              exact;
+    longint unsigned ready;
+    longint unsigned present;
+    longint unsigned expected;
+    longint unsigned previous = 0;
+    longint unsigned last_row[$];
+    for (int k = 0; k < int'(vectors.perm_count); k++) begin
+      ready   = start_cycle + longint'(vectors.step_ends[k]);
+      pending = 0;
+      foreach (last_row[j]) if (last_row[j] + 3 >= ready) pending++;
+      if (k < exact_until && pending >= depth) exact_until = k;
+      exact = k < exact_until;
+
+      for (int t = 0; t < int'(vectors.weights[k]) && n < CAPACITY; t++) begin
+        present  = previous + 1 > ready ? previous + 1 : ready;
+        expected = present + bank_wait(present);
+        row      = spread_row[n];
+        if (write_count[row] == 1 &&
+            (exact ? write_cycle[row] != expected : write_cycle[row] < expected)) begin
+          off++;
+          fail($sformatf("row %0d (permutation %0d) written in cycle %0d, %s %0d", row, k,
+                         write_cycle[row] - start_cycle + 1, exact ? "expected" : "earliest",
+                         expected - start_cycle + 1));
+        end
+        previous = expected;
+        n++;
+      end
+      last_row.push_back(previous);
+    end
+    $display("steps %s: last row in cycle %0d (model %0d), exact for %0d of %0d permutations",
+             vectors.prefix, last_write_cycle - start_cycle + 1, previous - start_cycle + 1,
+             exact_until, vectors.perm_count);
+    if (off != 0) $display("steps %s: %0d rows off the schedule", vectors.prefix, off);
+  endfunction
 
   // ==========================================================================
   // Slot spacing of the read-back calendar
@@ -688,6 +800,8 @@ module eo_engine_tb #(
       last_perm_count = engine_bus.perm_count;
       last_cycles     = engine_bus.cycles;
       check_writes(vectors);
+      check_first_row(vectors);
+      check_row_timing(vectors);
       if (probe) arm_after_run();
       check_shadow(vectors, when);
       if (spacing) measure_spacing(vectors);
@@ -753,6 +867,8 @@ module eo_engine_tb #(
     if (complete) begin
       check_status(vectors, 1);
       check_writes(vectors);
+      check_first_row(vectors);
+      check_row_timing(vectors);
       return;
     end
 

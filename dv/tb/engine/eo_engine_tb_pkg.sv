@@ -43,13 +43,24 @@ package eo_engine_tb_pkg;
     run_status_e     status;
     int unsigned     error_index;
 
+    // Steps of a completed run, in cycles counted from the cycle of START.
+    // Each step has its count up to the first shadow row, its count in the
+    // run and its cycles.
+    string           step_names[$];
+    int unsigned     first_steps[$];
+    int unsigned     run_steps[$];
+    int unsigned     step_cycles[$];
+    int unsigned     first_row;
+    int unsigned     step_ends[$];
+
     function new(string path_prefix);
       prefix = path_prefix;
     endfunction
 
     // Returns 0 and sets problem when a file is missing or malformed
     function bit load(int slots);
-      return load_demand() && load_summary() && load_stream() && load_calendar(slots);
+      return load_demand() && load_summary() && load_stream() && load_calendar(slots) &&
+             load_steps();
     endfunction
 
     function bit load_demand();
@@ -139,6 +150,57 @@ package eo_engine_tb_pkg;
       end
       $fclose(descriptor);
       has_calendar = 1;
+      return 1;
+    endfunction
+
+    function bit load_steps();
+      int          descriptor;
+      int          fields;
+      int          wanted;
+      string       line;
+      string       name;
+      int unsigned first;
+      int unsigned total;
+      int unsigned cost;
+      string       path = {prefix, ".steps.txt"};
+      step_names.delete();
+      first_steps.delete();
+      run_steps.delete();
+      step_cycles.delete();
+      step_ends.delete();
+      first_row = 0;
+      if (status != STATUS_OK) return 1;
+      descriptor = $fopen(path, "r");
+      if (descriptor == 0) return refuse({"cannot open ", path});
+
+      // A scan that runs out of text returns -1, so the name of the line
+      // picks the number of fields first
+      while ($fgets(line, descriptor) > 0) begin
+        if ($sscanf(line, "%s", name) != 1) continue;
+        if (name == "first_row" || name == "end") begin
+          wanted = 2;
+          fields = $sscanf(line, "%s %d", name, total);
+          if (name == "first_row") first_row = total;
+          else step_ends.push_back(total);
+        end else begin
+          wanted = 4;
+          fields = $sscanf(line, "%s %d %d %d", name, first, total, cost);
+          step_names.push_back(name);
+          first_steps.push_back(first);
+          run_steps.push_back(total);
+          step_cycles.push_back(cost);
+        end
+        if (fields != wanted) begin
+          $fclose(descriptor);
+          return refuse({path, ": bad line ", line});
+        end
+      end
+      $fclose(descriptor);
+
+      if (first_row == 0 || step_ends.size() != perm_count) begin
+        return refuse($sformatf("%s gives %0d permutation ends for %0d permutations", path,
+                                step_ends.size(), perm_count));
+      end
       return 1;
     endfunction
 
