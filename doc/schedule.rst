@@ -294,6 +294,12 @@ Within a level only the N matched pairs change D', R', S and W, so those bits
 are updated in the permutation step and the full N x N form is needed only at
 a level start. The cost, base and key values lie between -N and N.
 
+The engine starts in the cycle of the START pulse, and the steps follow one
+another without idle cycles. The first shadow row of a permutation is
+presented in the cycle after its permutation step ends, which is the spread
+row cost of the table, and waits only for its bank. Later rows of the stream
+follow one per cycle when the permutation FIFO and the bank let them.
+
 A pair leaves the matching at most once per level, because it cannot rejoin S
 at that level once D' is below 2^b. A run therefore makes at most
 N + N^2 (T + 1) searches that succeed and T that fail. A search costs at most
@@ -425,6 +431,9 @@ File             Content
 ``.sum.txt``     Three lines, ``perm_count N``, ``status S`` and
                  ``error_index K`` in decimal. S is ``ok``,
                  ``demand_error`` or ``internal_error``.
+``.steps.txt``   The exact step cycles of the run by the table of section
+                 4.7 and the cycle in which each permutation step ends,
+                 counted from the START pulse.
 ================ ===========================================================
 
 K is the index of section 2 after a demand error, the free row of the failed

@@ -883,6 +883,13 @@ Target 2          At most 994 permutations and at most 4,000,000 cycles by
 Busy refusals     A demand write and a demand read 3 and 43 cycles after the
                   start are refused. The write carries a changed value, so
                   an accepted write would also show in the read-back
+Step cycles       The first shadow row presented in exactly the cycle that
+                  the model's step counts give at the costs of the Schedule
+                  Engine Algorithm specification, section 4.7, after a bank
+                  wait of 1 cycle in slot cycles 0 and 4 and none otherwise.
+                  Every later row in its cycle of the same schedule up to the
+                  first permutation that the permutation FIFO can hold back,
+                  and no row earlier than the schedule after it
 ================= ==========================================================
 
 Control rows are not compared, because nothing writes them and RAM contents
@@ -951,7 +958,7 @@ Run                    Size    Vectors                     Options
 ``proof_late_abort_5`` proof   Directed 4 x 4 demand       Abort sweep, START in cycle 5
 ====================== ======= =========================== =======================
 
-Four more runs plant one fault in a copy of good vectors
+Five more runs plant one fault in a copy of good vectors
 (``dv/tb/engine/eo_engine_corrupt.py``) and pass only when the testbench
 fails with the matching error. They show that the comparisons can fail, and
 are listed in the following table.
@@ -967,6 +974,7 @@ Run                    Fault                          Error expected
                        matching extra stream line
 ``fault_error_index``  error_index 18 for             error_index differs
                        ``row_over``
+``fault_step_cycles``  Step figures one cycle lower   First row cycle differs
 ====================== ============================== ==========================
 
 9.5 Slot Spacing
@@ -991,7 +999,7 @@ given in the following table. The range over 200 matrices is taken from the
 =========================== ================================================
 Measure                     Result
 =========================== ================================================
-``make engine-test``        28 passed, 0 failed
+``make engine-test``        29 passed, 0 failed
 Target 2 (seeds 1-10)       115 permutations and 30,478 cycles at most
 ``make engine-spacing``     200 passed, 0 failed, every calendar equal to
                             the model
