@@ -117,11 +117,11 @@ define fa_unit_build
 $(FA_UNIT_BUILD)/tb_$(1)/Vtb: $$(FA_$(3)_SOURCES) $$(FA_$(3)_WAIVERS) \
     $(FA_UNIT_DIR)/unit.mk $(call coverage_stamp,$(FA_UNIT_BUILD)/tb_$(1))
 	@mkdir -p $$(@D)
-	@rm -f $(call fa_unit_runs_of,$(1))
 	verilator $$(FA_UNIT_$(4)_FLAGS) -Mdir $$(@D) --prefix Vtb -o Vtb --top-module $(2) \
 	    $(subst $(fa_comma), ,$(5)) $$(FA_$(3)_WAIVERS) \
 	    $$(FA_$(3)_SOURCES) > $$(@D)/build.log 2>&1 || $$(call fa_unit_build_failed,$(1))
 	$$(verilator_compile) >> $$(@D)/build.log 2>&1 || $$(call fa_unit_build_failed,$(1))
+	@touch $$@
 endef
 
 fa_unit_build_failed = { tail -n 30 $(@D)/build.log; \
@@ -262,7 +262,7 @@ fa-unit-logs: $(FA_UNIT_LOGS)
 fa-unit-cases: $(FA_UNIT_CASES)
 
 fa-unit-test:
-	+@$(MAKE) --no-print-directory -k fa-unit-logs > /dev/null 2>&1; \
+	+@$(MAKE) --no-print-directory -k fa-unit-logs > $(FA_UNIT_BUILD)/make.log 2>&1; \
 	passed=0; failed=0; \
 	for log in $(FA_UNIT_LOGS); do \
 	    verdict=$$(tail -n 1 $$log 2> /dev/null); \
