@@ -572,31 +572,29 @@ module eo_fa_receive_tb #(
            ));
     end
     if (out.be_beat_valid) checked_be_beats++;
-    if (cycle > 60) begin
-      if (cell_first[plane] != out.first || cells.present[plane] != out.present ||
-          cells.kind[plane] != out.kind) begin
-        fail($sformatf(
-             "plane %0d: cell first %0b present %0b kind %0d, expected %0b %0b %0d",
-             plane,
-             cell_first[plane],
-             cells.present[plane],
-             cells.kind[plane],
-             out.first,
-             out.present,
-             out.kind
-             ));
-      end
-      if (out.present && read_out[plane].exists(cycle)) out.data = read_out[plane][cycle];
-      if (cells.data[plane] !== out.data) begin
-        fail($sformatf(
-             "plane %0d: cell data %h, expected %h",
-             plane,
-             cells.data[plane][255:192],
-             out.data[255:192]
-             ));
-      end
-      if (out.first && out.present) checked_present++;
+    if (cell_first[plane] != out.first || cells.present[plane] != out.present ||
+        cells.kind[plane] != out.kind) begin
+      fail($sformatf(
+           "plane %0d: cell first %0b present %0b kind %0d, expected %0b %0b %0d",
+           plane,
+           cell_first[plane],
+           cells.present[plane],
+           cells.kind[plane],
+           out.first,
+           out.present,
+           out.kind
+           ));
     end
+    if (out.present && read_out[plane].exists(cycle)) out.data = read_out[plane][cycle];
+    if (cells.data[plane] !== out.data) begin
+      fail($sformatf(
+           "plane %0d: cell data %h, expected %h",
+           plane,
+           cells.data[plane][255:192],
+           out.data[255:192]
+           ));
+    end
+    if (out.first && out.present) checked_present++;
   endtask
 
   initial begin
