@@ -23,7 +23,7 @@ Euphonia-OTN Interface Specification, section 1.1:
   read back by the crossbar exactly once, in cycle T + 34 of that slot, and no
   ring entry ever holds two slots.
 
-The same flow shows that five mutants that no test kills cannot be seen at
+The same flow shows that seven mutants that no test kills cannot be seen at
 the pins (section 8).
 
 The whole element is too deep to prove at once, because a calendar must be
@@ -703,11 +703,12 @@ proved.
 8 Mutant Equivalence
 ====================
 
-Five mutants of ``dv/mutants/mutants.tsv`` change the reset value of a
-register that is overwritten before it reaches a pin, and no test kills
-them. eqy cannot prove such a mutant. It matches the registers of the two
-designs by name and proves each partition from free register values, and a
-reset-value change is a difference of the register's own next-state
+Seven mutants of ``dv/mutants/mutants.tsv`` change a value that is
+overwritten before it reaches a pin, and no test kills them. Six change the
+reset value of a register, and M33 the residual that a DEMAND write puts into
+the pair RAM. eqy cannot prove such a mutant. It matches the registers of the
+two designs by name and proves each partition from free register values, and
+a reset-value change is a difference of the register's own next-state
 function, which holds only in the cycle after reset. Whether it is seen then
 depends on other registers, which eqy treats as free. A first eqy run on the
 whole element at proof size also spent more than 15 minutes in partitioning
@@ -715,46 +716,66 @@ without a verdict.
 
 ``dv/formal/eo_mutant_equiv.py`` therefore builds a miter of two copies of
 ``eo_top`` at proof size, the original and a copy under ``build/equiv`` with
-the mutant applied and every module renamed, with shared inputs. Both copies
-start from the same arbitrary state, which is given to smtbmc (boolector) as
-a constraint file over every register and RAM, with the RAMs mapped to
-registers. Both copies take the header CRC verdict of each receive port from
-one shared free input instead of the CRC tree, which covers every verdict
-sequence, the real one included. Two methods are used.
+the mutant applied and every module renamed, with shared inputs. The state of
+both copies is given to smtbmc as a constraint file over every register and
+RAM word, with the RAMs mapped to registers. Both copies take the header CRC
+verdict of each receive port from one shared free input instead of the CRC
+tree, which covers every verdict sequence, the real one included.
 
-* Induction. A relation R lets the mutated register differ between the
-  copies only while a stated condition holds, and requires every other
-  register and RAM to be equal. The run assumes R in state 0, asserts equal
-  pins in state 0 and R in state 1. Registers whose next value does not
-  depend on the mutated register within one cycle have the same logic and
-  equal inputs in both copies, so only the others are checked in state 1.
-  Every pin is a register output, so the pins agree in every cycle after
-  power-up. The proof is unbounded.
-* Reset. Reset is asserted in state 0 only, the pins are compared in every
-  state up to the depth, and every register that the mutated one reaches is
-  equal again in the last state. The copies are then identical until the
-  next reset. Resets less than the depth apart are not covered.
+Every proof is by induction over a relation R. R lets each listed register,
+or a field of it, differ between the copies only while a stated condition
+on the original copy holds, and requires every other register and RAM word
+to be equal. The step run assumes R in state 0 with free inputs, reset
+included, and checks equal pins in state 0 and R in state 1. Registers whose
+next value does not depend on a listed register within one cycle have the
+same logic and equal inputs in both copies, so only the others are checked
+in state 1. This holds because each mutated line drives listed registers
+only. Every pin is a register output. Copies that start from the same state
+satisfy R, so for a relation without invariants the pins agree in every
+cycle after power-up. Where a condition needs a fact that holds only in
+states reached from reset, R also carries invariants of the original copy,
+and a second run checks that R and the invariants hold one cycle after a
+reset from any state the copies share. The pins then agree in every cycle
+after the first reset. Each proof is unbounded.
+
+A proof that passes only because its conditions are never needed would show
+nothing, so each was also run with its conditions replaced by true
+(``--loosen``), and every such run fails in the induction step.
 
 The results are listed in the following table. ``make mutant-equiv`` reruns
 every proof of ``EQUIV_MUTANTS`` in ``dv/formal/formal.mk`` and fails unless
-all of them pass. Each proof takes a few minutes. yices did not decide M03
-and M04 in ten minutes, so boolector is used for M08, M11 and M17 and
-bitwuzla for M03 and M04, each deciding in about a minute of solving.
+all of them pass. The seven proofs took 6 min 14 s with two jobs. yices did
+not decide M03 and M04 in ten minutes, so bitwuzla is used for those two and
+boolector for the others.
 
-===== ============================ ========= ========================================= =========
-ID    Register                     Method    Condition under which it may differ       Result
-===== ============================ ========= ========================================= =========
-M03   rx port ``tag_position_q``   Induction Entry whose ``tag_valid_q`` bit is clear  PASS
-M04   rx port ``cell_present``     Induction Port timer copy in cycle 0 and            PASS
-                                             ``cell_first`` clear, so the tag check
-                                             overwrites it unread
-M08   calendar ``host_passed_q``   Induction Register access state idle                PASS
-M11   crossbar ``first_select_q``  Reset     Depth 12                                  PASS
-M17   counters ``sum_q``           Induction Register block not waiting for a counter  PASS
-                                             read
-===== ============================ ========= ========================================= =========
+===== ================================ ======================================= =========
+ID    State allowed to differ          Condition                               Result
+===== ================================ ======================================= =========
+M03   rx port ``tag_position_q``       Entry whose ``tag_valid_q`` bit is      PASS
+                                       clear
+M04   rx port ``cell_present``         Port timer copy in cycle 0 and          PASS
+                                       ``cell_first`` clear, so the tag check
+                                       overwrites it unread
+M08   calendar ``host_passed_q``       Register access state idle              PASS
+M11   crossbar ``first_select_q``      No forward and no decide strobe, the    PASS
+                                       crossbar's timer copy equal to the
+                                       timer, and either timer cycle 0 with
+                                       no arrive strobe or cycle 1 with one
+M11   crossbar ``level1_q``            No forward strobe                       PASS
+M17   counters ``sum_q``               Register block not waiting for a        PASS
+                                       counter read
+M30   credit ``field_port_q``          No grant strobe                         PASS
+M33   engine pair RAM residual field   Engine idle or stopped, or checking     PASS
+                                       before the stuffing pass rewrote that
+                                       word (with invariants of the engine,
+                                       so from the first reset)
+M33   pair bank ``read_data``          No level loaded and no load of that     PASS
+      residual field                   column
+===== ================================ ======================================= =========
 
-The crossbar writes ``first_select_q`` in cycle 1 of every slot, when the
-cells arrive, so from cycle 2 after reset it agrees in both copies, and the
-multiplexer levels behind it agree a few cycles later. The depth of 12
-covers that with margin.
+M11 was first checked only from one reset to a depth of 12 cycles, which did
+not cover resets closer together. It is now proved by the relation above.
+After a reset the timer restarts at cycle 0, so the arrive strobe, which
+reloads ``first_select_q``, always comes before the first decide strobe,
+which loads ``forward_q``. M30 and M33 were waived with these arguments and
+are now proved.

@@ -18,8 +18,9 @@ and comments left out, so the formatter's column alignment does not break a
 row, and on such a line the new text replaces the code whole. The recorded
 line number only picks the nearest match when the text stands more than
 once, so edits above the line do not break the row. A row whose text is
-no longer in the file fails as "line gone" and must be removed from the
-table.
+no longer in the file fails as "line gone". It then keeps its ID and fault
+and moves to the line that now does the same job: the old text becomes that
+line and the new text the same fault on it.
 
 With --id and --result one mutant is run and its outcome written to a file,
 so make can run the mutants in parallel with the cases, and --summary then
@@ -322,7 +323,8 @@ def report(rows, outcomes, update_lines, passing=("killed", "proved"),
             failed += 1
     gone = [row["id"] for row in rows if outcomes[row["id"]][0] == "line gone"]
     if gone:
-        print(f"line gone in {' '.join(gone)}: remove these rows from {TABLE.name}")
+        print(f"line gone in {' '.join(gone)}: move these rows of {TABLE.name} to the lines "
+              "that now do their job")
 
     # Every row is counted once, so the counts add up to the rows of the table.
     # Waived and surviving rows are neither passes nor failures.

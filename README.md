@@ -107,11 +107,26 @@ The mutants of `dv/mutants/mutants.tsv` are deliberate test bugs, each
 applied to a copy of the sources. The runner finds a mutant's line by its
 text with whitespace normalized, so edits elsewhere in the file and
 reformatting do not break a row, and a row whose text is gone fails with
-`line gone`. A row leaves the table only when it does not build or its line
-is gone, and later draws only add rows. The summary lists every row and
-counts the killed, proved equivalent, surviving and waived rows, and any
-other outcome, before the closing `N passed, N failed`. Waived and surviving
-rows count as neither.
+`line gone`. Such a row then keeps its ID and fault and moves to the line that
+now does the same job. A row leaves the table only when it does not build or
+no line does its job any more, and later draws only add rows. The summary
+lists every row and counts the killed, proved equivalent, surviving and
+waived rows, and any other outcome, before the closing `N passed, N failed`.
+Waived and surviving rows count as neither.
+
+The table was drawn in two rounds. In an earlier revision, four rows whose
+lines a rewrite removed left the table: M05 (the calendar's arm window test),
+M13 (the transmit port's last-beat compare) and M19 and M20 (the wait of the
+engine's search). One calendar row, M26, was drawn in place of M05. All four
+are back with their original faults on the lines that now do the same job,
+and the table's notes say how each was carried over. M05's faulty expression
+is written on the new `boundary_before` signal, because the literal old text
+leaves that signal unused and the copy would not build under `-Wall`. No
+fault was rewritten otherwise. M30 and M33, once waived, and M11, once
+checked only to a bounded depth from reset, are now proved equivalent by
+unbounded proofs (`doc/formal.rst`, section 8). M20, which only adds a cycle
+to every search layer, is caught by the step cycle check that the schedule
+unit testbench gained (`doc/verification.rst`, section 9.2).
 
 ## Measured results
 
@@ -131,7 +146,7 @@ named in each row. Targets are the element's requirements.
 | Full-size element, worst setup slack at 400 MHz, slow corner, before placement | 0 or more | +621.9 ps, GRANT_LEAD to the calendar store's falling-edge macro address register (no wire load), `rst_n` +835.1 ps, hold +2.3 ps | `make synth` |
 | Proof-size netlist, top-level cases | pass against the reference model's expectation files | the seven proof-size cases passed on the RTL with macro models and on the netlist from five random starting states each, every reserved cell at 48 cycles | `make gls` |
 | Proof-size netlist, control outputs after `rst_n` from X | every control output 0 or 1 | `tx_valid`, `irq`, `pready` and `pslverr` known in all 1,012 cycles after a reset of 1 and of 8 cycles, idle `tx_data` zero | `make gls` |
-| Mutants | every mutant killed or proved equivalent | 30 rows: 23 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants`, `make mutant-equiv` |
+| Mutants | every mutant killed or proved equivalent | 34 rows: 27 killed, 7 proved equivalent, none waived | `make mutants`, `make mutant-equiv` |
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.8 % (1,511 of 1,514 lines, 8 points excluded with reasons), over 36 full-size and 7 proof-size cases and 56 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.4 % (716 of 720 arms), cover points 9 of 9 | `make coverage` |
 | Proofs at proof size | every property proved | `make formal`: 11 of 11 pass (calendar, switch, ring and credit ring unbounded, 7 bounded, receive cells over a whole frame, two-port demand error runs from the idle state), `credit:counts` the longest at 1,087 s inside a `make ci` beside layouts. `make formal-long`: 6 of 6 pass (engine table and small over a whole first run, engine small_second and over_second over every run by induction from the idle state, receive payload over a whole frame in 1,351 s, credit grants to depth 29), engine small_second the longest at 6,153 s on a shared machine | `make formal`, `make formal-long` |
@@ -414,15 +429,12 @@ finding or a limit of the verification.
   rests on the argument of section 5 of `doc/formal.rst`, which no tool
   checks. The whole `eo_top` is not proved as one design, only its calendar,
   receive, switch, schedule unit, credit scheduler and grant ring parts.
-- Five mutants (M03, M04, M08, M11 and M17) are proved equivalent rather
-  than killed, by a miter of two copies of the element (`make
-  mutant-equiv`), because eqy proves partitions from free register values
-  and cannot assume the reset that hides a reset-value change. M11 is
-  proved by a bounded check from reset (depth 12).
-- Two mutants are waived with their reasons in `dv/mutants/mutants.tsv`
-  (M30, a reset value of the grant port field, and M33, the residual that a
-  DEMAND write leaves in the pair RAM). Neither value can reach a pin, but
-  neither is proved equivalent.
+- Seven mutants (M03, M04, M08, M11, M17, M30 and M33) are proved
+  equivalent rather than killed, by a miter of two proof-size copies of the
+  element (`make mutant-equiv`), because eqy proves partitions from free
+  register values and cannot assume the reset that hides a reset-value
+  change. The proofs hold at proof size only, and M33's from the first reset
+  on rather than from power-up.
 - `make ci` takes 34 min 24 s on an idle 8-core machine from a fresh
   checkout, over the half-hour aim for a run with coverage, proofs and
   mutants and under the 45-minute limit.
