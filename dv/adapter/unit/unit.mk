@@ -262,6 +262,7 @@ fa-unit-logs: $(FA_UNIT_LOGS)
 fa-unit-cases: $(FA_UNIT_CASES)
 
 fa-unit-test:
+	@mkdir -p $(FA_UNIT_BUILD)
 	+@$(MAKE) --no-print-directory -k fa-unit-logs > $(FA_UNIT_BUILD)/make.log 2>&1; \
 	passed=0; failed=0; \
 	for log in $(FA_UNIT_LOGS); do \
