@@ -39,7 +39,9 @@ and renumber records say how the fabric made them.
 
 Expectation records, every one exact in its cycle:
 
-    tx A P CYCLE LENGTH BEAT0 WORDS   cell at fab_tx (txbeat, txidle as rx)
+    tx A P CYCLE LENGTH BEAT0 WORDS   cell at fab_tx (txbeat, txidle as rx, except
+                                      that txidle adds no FS in slot 0, because
+                                      the adapter never sends FS)
     out A CYCLE CHANNEL INDEX FILL    cl_tx word; INDEX "-" and FILL lost or
                                       underrun for a fill word, whose data is
                                       the FILL register of CYCLE - 1, else
@@ -1067,7 +1069,8 @@ def _stream_lines(kind, port, cells, sizes, end):
 
     An idle record "KINDidle A PLANE CYCLE COUNT FRAME SLOT FLAGS CREDIT"
     stands for COUNT idle cells eight cycles apart from CYCLE, stamped from
-    (FRAME, SLOT) on, each with FLAGS, FS added in slot 0, and CREDIT.
+    (FRAME, SLOT) on, each with FLAGS and CREDIT. FS is added in slot 0 of an
+    rxidle run, where the element sets it, and never in a txidle run.
     """
     lines = []
     run = []
