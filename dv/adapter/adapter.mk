@@ -22,6 +22,9 @@ FA_PROOF_PARAMS  := -GCHANNELS=4 -GBEATS=2 -GSLOTS=16 -GCONTROL=8 -GBUFFER_WORDS
 # whose waivers stay in the element's file
 FA_WAIVERS       := $(wildcard rtl/eo_lint.vlt rtl/adapter/eo_fa_lint.vlt)
 
+# The makefile that includes this one, for the case runs of fa-test
+FA_TOP_MAKEFILE  := $(firstword $(MAKEFILE_LIST))
+
 # Files of both lists once each, in the order of their first mention
 fa_unique = $(if $(1),$(firstword $(1)) $(call fa_unique,$(filter-out $(firstword $(1)),$(1))))
 
@@ -137,7 +140,7 @@ FA_LOGS := $(FA_CASES_FULL:%=$(BUILD)/fa_results/full/%.log) \
 
 fa-test:
 	@rm -rf $(BUILD)/fa_results
-	-@+$(MAKE) --no-print-directory -k $(FA_LOGS)
+	-@+$(MAKE) --no-print-directory -f $(FA_TOP_MAKEFILE) -k $(FA_LOGS)
 	@for log in $(FA_LOGS); do \
 	    if [ ! -s $$log ]; then \
 	        mkdir -p $$(dirname $$log); \
