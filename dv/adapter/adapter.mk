@@ -53,13 +53,13 @@ FA_ELAB_CHECKS := hierarchy -check -top eo_fa_top; proc; flatten; opt_clean; \
                   check -assert -noinit; \
                   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
+FA_ELAB_READ   := read_slang -DSYNTHESIS -f $(FA_RTL_LIST) --top eo_fa_top
+
 fa-elab:
 	@mkdir -p $(BUILD)/fa_elab
-	$(YOSYS) -q -l $(BUILD)/fa_elab/full.log \
-	    -p 'read_slang -DSYNTHESIS -f $(FA_RTL_LIST) --top eo_fa_top; $(FA_ELAB_CHECKS)'
+	$(YOSYS) -q -l $(BUILD)/fa_elab/full.log -p '$(FA_ELAB_READ); $(FA_ELAB_CHECKS)'
 	$(YOSYS) -q -l $(BUILD)/fa_elab/proof.log \
-	    -p 'read_slang -DSYNTHESIS -f $(FA_RTL_LIST) --top eo_fa_top \
-	        $(subst -G,-G ,$(FA_PROOF_PARAMS)); $(FA_ELAB_CHECKS)'
+	    -p '$(FA_ELAB_READ) $(subst -G,-G ,$(FA_PROOF_PARAMS)); $(FA_ELAB_CHECKS)'
 
 # ============================================================================
 # Testbench builds

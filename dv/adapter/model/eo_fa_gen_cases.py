@@ -182,13 +182,16 @@ FIXED_REGISTERS = ("ID", "CONFIG", "CTRL", "ALIGN", "TX_OFFSET", "LOCK_STATUS", 
 # An access starts its setup phase in its cycle s, so its access phase
 # starts in a = s + 1. A register write completes in a + 1 and holds from
 # a + 2, a TX_OFFSET write loads the transmit timer in a + 2, and an arm is
-# decided in a. MAP_ACCESS and counter reads complete later, so a read whose
-# value moves carries the value of each completion cycle up to s + 17.
+# decided in a. SWITCH_FRAME and SWITCH_CTRL complete in a + 2. MAP_ACCESS
+# and counter reads complete later, up to the limit of 16 access cycles, so
+# a read whose value moves carries the value of each completion cycle up to
+# s + 17, and the next access waits until s + 18.
 
 ACCESS_CYCLES  = 3
 ACCESS_DECIDE  = 1
 ACCESS_SPACING = 4
 READ_CHOICES   = 17
+SLOW_SPACING   = READ_CHOICES + 1
 COUNTER_BEHIND = 3
 
 
@@ -381,9 +384,23 @@ class CaseBuilder:
                              f"({earliest})")
         op = Access(adapter, start, write, address, data, mask, label)
         self.plan(adapter).accesses.append(op)
-        self.free[adapter] = max(self.free[adapter], start + ACCESS_SPACING)
-        self.busy[adapter] = max(self.busy[adapter], start + ACCESS_CYCLES)
+        self.free[adapter] = max(self.free[adapter], start + self.spacing(write, address))
+        self.busy[adapter] = max(self.busy[adapter], start + self.bus_cycles(write, address))
         return op
+
+    def spacing(self, write, address):
+        return max(self.bus_cycles(write, address), ACCESS_SPACING)
+
+    def bus_cycles(self, write, address):
+        """Cycles from the setup of an access to the first setup after it."""
+        regs = self.regs
+        counter = regs["PLANE_COUNTER_BASE"] <= address < regs["CHANNEL_BASE"] \
+            or address >= regs["CHANNEL_COUNTER_BASE"]
+        if address == regs["MAP_ACCESS"] or (counter and not write):
+            return SLOW_SPACING
+        if address in (regs["SWITCH_FRAME"], regs["SWITCH_CTRL"]):
+            return ACCESS_CYCLES + 1
+        return ACCESS_CYCLES
 
     def write(self, name, value, index=None, cycle=None, adapter=0, label="",
               response="ok"):
@@ -844,14 +861,43 @@ class CaseBuilder:
 
     def finish(self, end):
         end += -end % model.SLOT_CYCLES
+        for plan in self.epoch.adapters:
+            self.fit_reads(plan, end)
         self.epoch.end = end
         self.check_sizing()
         for plan in self.epoch.adapters:
             for op in plan.accesses:
-                if op.cycle + READ_CHOICES >= end:
+                if op.cycle + self.bus_cycles(op.write, op.address) > end:
                     raise ValueError(f"{self.name}: access at {op.cycle} too close to the "
                                      f"end {end}")
         return end
+
+    def fit_reads(self, plan, end):
+        """Moves the closing run of reads earlier when it would outlast the epoch.
+
+        A run of counter reads holds the bus for the full completion limit of
+        each read, which can take longer than the room a case leaves before
+        its end. Reads change nothing, so the back-to-back run keeps its order
+        and moves as a whole, as long as it stays clear of the access before
+        it.
+        """
+        accesses = sorted(plan.accesses, key=lambda a: a.cycle)
+        if not accesses:
+            return
+        last = accesses[-1]
+        overflow = last.cycle + self.bus_cycles(last.write, last.address) - end
+        if overflow <= 0:
+            return
+        first = len(accesses) - 1
+        while first > 0 and not accesses[first - 1].write and accesses[first - 1].cycle \
+                + self.spacing(False, accesses[first - 1].address) == accesses[first].cycle:
+            first -= 1
+        before = accesses[first - 1] if first > 0 else None
+        floor = before.cycle + self.bus_cycles(before.write, before.address) if before else 0
+        if any(a.write for a in accesses[first:]) or accesses[first].cycle - overflow < floor:
+            return
+        for op in accesses[first:]:
+            op.cycle -= overflow
 
 
 # Loop shifts of the clock recovery's rate table. The playout delay is set

@@ -27,6 +27,10 @@ class eo_fa_apb_master;
   int           access_cycle;
   apb_bus_t     bus;
   int           completed;
+  bit           trace;
+  bit           slip;
+  int           slipped;
+  string        previous;
 
   // Frequency probes
   dpll_record_t probes[$];
@@ -43,6 +47,8 @@ class eo_fa_apb_master;
   function new(string name, bit case_accesses);
     label  = name;
     strict = case_accesses;
+    trace  = $test$plusargs("apb_trace");
+    slip   = $test$plusargs("let_accesses_slip");
     load_accesses('{}, 0);
   endfunction
 
@@ -53,6 +59,8 @@ class eo_fa_apb_master;
     state      = BUS_IDLE;
     probing    = 0;
     completed  = 0;
+    slipped    = 0;
+    previous   = "";
     bus        = '0;
     probes     = '{};
     probe_ends = '{};
@@ -110,10 +118,18 @@ class eo_fa_apb_master;
 
     if (state == BUS_ACCESS) begin
       if (pready) begin
+        if (trace) begin
+          $display("TRACE epoch %0d cycle %0d: %s, setup %0d, prdata 0x%08h pslverr %0d",
+                   eo_fa_log::epoch, cycle, probing ? $sformatf("%s CH_FREQ probe", label) :
+                   describe(current), setup_cycle, prdata, pslverr);
+        end
         if (probing) finish_probe(cycle, prdata, pslverr);
         else finish_access(cycle, prdata, pslverr);
         done    = !probing;
         record  = current;
+        previous = $sformatf("%s, set up in cycle %0d and complete in cycle %0d",
+                             probing ? $sformatf("%s CH_FREQ probe", label) : describe(current),
+                             setup_cycle, cycle);
         refused = pslverr;
         state   = BUS_IDLE;
         completed++;
@@ -130,9 +146,11 @@ class eo_fa_apb_master;
 
     bus = '0;
     if (head < accesses.size() && accesses[head].cycle <= cycle) begin
-      if (strict && accesses[head].cycle < cycle) begin
-        eo_fa_log::error(cycle, $sformatf("%s could not start in cycle %0d, the bus was busy",
-                                          describe(accesses[head]), accesses[head].cycle));
+      if (strict && accesses[head].cycle < cycle && slip) begin
+        slipped++;
+      end else if (strict && accesses[head].cycle < cycle) begin
+        eo_fa_log::error(cycle, $sformatf("%s could not start in cycle %0d, the bus was busy with %s",
+                                          describe(accesses[head]), accesses[head].cycle, previous));
       end
       current = accesses[head];
       head++;

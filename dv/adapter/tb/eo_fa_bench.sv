@@ -7,6 +7,7 @@ class eo_fa_adapter_bench;
   int               beats;
   int               channels;
   bit               noise;
+  bit               spare_announces;
   string            label;
   eo_fa_apb_master  apb;
   eo_fa_epoch       epoch;
@@ -42,6 +43,8 @@ class eo_fa_adapter_bench;
   longint           be_beats;
   longint           irq_changes;
   longint           accesses;
+  longint           spared;
+  longint           slipped;
   longint           probed_total;
   longint           probe_records;
   longint           superseded_total;
@@ -53,6 +56,9 @@ class eo_fa_adapter_bench;
     channels    = build_channels;
     noise       = drive_noise;
     label       = $sformatf("adapter %0d", index);
+    spare_announces = $test$plusargs("spare_announces");
+    spared          = 0;
+    slipped         = 0;
     apb         = new(label, 1);
     noise_state = 64'h2545_F491_4F6C_DD1D ^ 64'(index);
     for (int k = 0; k < 8; k++) fill_address[header_address("FILL", k)] = k;
@@ -298,6 +304,8 @@ class eo_fa_adapter_bench;
                outputs.be_announce_reserved, outputs.be_announce_active, record.frame, record.slot,
                record.reserved, record.active, record.line), "segmenter, section 10.1");
       end
+    end else if (outputs.be_announce_valid && spare_announces) begin
+      spared++;
     end else if (outputs.be_announce_valid) begin
       report(cycle, "be_announce", $sformatf("announce of frame %0d slot %0d with none expected",
                                              outputs.be_announce_frame, outputs.be_announce_slot),
@@ -427,13 +435,14 @@ class eo_fa_adapter_bench;
 
   function string summary();
     return $sformatf(
-        "%s: %0d fab_tx cells (%0d beats), %0d words and %0d fill words out, %0d announces, %0d headers and %0d beats on be_rx, %0d irq changes, %0d accesses, %0d of %0d clock recovery records read through CH_FREQ (%0d superseded in their cycle, %0d missed)",
-        label, tx_cells, tx_beats, words_out, fills_out, announces, headers, be_beats, irq_changes,
-        accesses, probed_total, probe_records, superseded_total, missed_total);
+        "%s: %0d fab_tx cells (%0d beats), %0d words and %0d fill words out, %0d announces (%0d unexpected ones spared), %0d headers and %0d beats on be_rx, %0d irq changes, %0d accesses (%0d started late), %0d of %0d clock recovery records read through CH_FREQ (%0d superseded in their cycle, %0d missed)",
+        label, tx_cells, tx_beats, words_out, fills_out, announces, spared, headers, be_beats, irq_changes,
+        accesses, slipped, probed_total, probe_records, superseded_total, missed_total);
   endfunction
 
   function void close_epoch();
     probed_total     += longint'(apb.probed);
+    slipped          += longint'(apb.slipped);
     probe_records    += longint'(apb.probes.size());
     superseded_total += longint'(apb.superseded);
     missed_total     += longint'(apb.missed);
