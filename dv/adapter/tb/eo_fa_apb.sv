@@ -94,8 +94,9 @@ class eo_fa_apb_master;
   endfunction
 
   function string describe(apb_record_t access);
-    return $sformatf("%s %s %s (stim line %0d)", label, access.write ? string'("write") : string'("read"),
-                     access.name, access.line);
+    string direction;
+    direction = access.write ? "write" : "read";
+    return $sformatf("%s %s %s (stim line %0d)", label, direction, access.name, access.line);
   endfunction
 
   // ==========================================================================
@@ -149,8 +150,9 @@ class eo_fa_apb_master;
       if (strict && accesses[head].cycle < cycle && slip) begin
         slipped++;
       end else if (strict && accesses[head].cycle < cycle) begin
-        eo_fa_log::error(cycle, $sformatf("%s could not start in cycle %0d, the bus was busy with %s",
-                                          describe(accesses[head]), accesses[head].cycle, previous));
+        eo_fa_log::error(cycle, $sformatf({"%s could not start in cycle %0d, the bus was busy ",
+                                           "with %s"}, describe(accesses[head]),
+                                          accesses[head].cycle, previous));
       end
       current = accesses[head];
       head++;
@@ -197,7 +199,8 @@ class eo_fa_apb_master;
     if ((prdata & current.mask) != (current.values[current.single ? 0 : choice] & current.mask))
     begin
       eo_fa_log::error(cycle, $sformatf(
-                       "%s completing in cycle %0d read 0x%08h, expected 0x%08h under mask 0x%08h (%s)",
+                       {"%s completing in cycle %0d read 0x%08h, expected 0x%08h under mask ",
+                        "0x%08h (%s)"},
                        describe(current), cycle, prdata,
                        current.values[current.single ? 0 : choice], current.mask,
                        rules_of(current)));
@@ -212,14 +215,16 @@ class eo_fa_apb_master;
       TIMING_REGISTER: begin
         if (after != 1) begin
           eo_fa_log::error(cycle, $sformatf(
-                           "%s completed %0d cycles after its access phase began, the rule is 1 (control and status, section 12.1)",
+                           {"%s completed %0d cycles after its access phase began, the rule ",
+                            "is 1 (control and status, section 12.1)"},
                            what, after));
         end
       end
       TIMING_SWITCH: begin
         if (after != 1 && after != 2) begin
           eo_fa_log::error(cycle, $sformatf(
-                           "%s completed %0d cycles after its access phase began, the rule is 1 or 2 (section 12.1)",
+                           {"%s completed %0d cycles after its access phase began, the rule ",
+                            "is 1 or 2 (slot maps, section 12.1)"},
                            what, after));
         end
       end
@@ -232,8 +237,12 @@ class eo_fa_apb_master;
         access.name.substr(access.name.len() - 1, access.name.len() - 1) == "]") begin
       return "counters, sections 13.1 and 13.2";
     end
-    if (access.name.len() > 3 && access.name.substr(0, 2) == "MAP") return "slot maps, section 11";
-    if (access.name.len() > 6 && access.name.substr(0, 5) == "SWITCH") return "slot maps, section 11.3";
+    if (access.name.len() > 3 && access.name.substr(0, 2) == "MAP") begin
+      return "slot maps, section 11";
+    end
+    if (access.name.len() > 6 && access.name.substr(0, 5) == "SWITCH") begin
+      return "slot maps, section 11.3";
+    end
     return "control and status, sections 12 and 13";
   endfunction
 
@@ -271,7 +280,9 @@ class eo_fa_apb_master;
     probed++;
     if (pslverr || prdata != expected) begin
       eo_fa_log::error(cycle, $sformatf(
-                       "%s CH_FREQ[%0d] read completing in cycle %0d gave 0x%08h pslverr %0d, f_c 0x%08h expected from the dpll record of exp line %0d (clock recovery, sections 4 and 5)",
+                       {"%s CH_FREQ[%0d] read completing in cycle %0d gave 0x%08h pslverr %0d, ",
+                        "f_c 0x%08h expected from the dpll record of exp line %0d (clock ",
+                        "recovery, sections 4 and 5)"},
                        label, channel, cycle, prdata, pslverr, expected, probe.line));
     end
   endfunction

@@ -210,10 +210,13 @@ class eo_fa_adapter_bench;
     pins         = $sformatf("fab_tx[%0d]", plane);
     expect_valid = epoch.sent[adapter][plane].beat_at(cycle, expected, item, beat);
     if (valid != expect_valid) begin
-      report(cycle, pins, expect_valid ?
-             $sformatf("valid low, expected %s of the cell of exp line %0d", item.describe_beat(beat),
-                       item.line) :
-             "valid high with no cell in the expectations", "segmenter and timer, sections 3.3, 4.3 and 4.5");
+      string text;
+      text = "valid high with no cell in the expectations";
+      if (expect_valid) begin
+        text = $sformatf("valid low, expected %s of the cell of exp line %0d",
+                         item.describe_beat(beat), item.line);
+      end
+      report(cycle, pins, text, "segmenter and timer, sections 3.3, 4.3 and 4.5");
       return;
     end
     if (!valid) begin
@@ -223,11 +226,13 @@ class eo_fa_adapter_bench;
     tx_beats++;
     if (beat == 0) tx_cells++;
     if (data != expected) begin
-      report(cycle, pins, $sformatf("%s of the cell of exp line %0d differs: %s", item.describe_beat(beat),
-                                    item.line, beat == 0 ? beat0_difference(data, expected) :
-                                    $sformatf("seen %h", data)),
-             beat == 0 ? string'("segmenter, sections 3 and 7") :
-             string'("ingress buffer and segmenter, sections 6 and 7"));
+      string difference;
+      string unit;
+      difference = beat == 0 ? beat0_difference(data, expected) : $sformatf("seen %h", data);
+      unit       = "ingress buffer and segmenter, sections 6 and 7";
+      if (beat == 0) unit = "segmenter, sections 3 and 7";
+      report(cycle, pins, $sformatf("%s of the cell of exp line %0d differs: %s",
+                                    item.describe_beat(beat), item.line, difference), unit);
     end
   endfunction
 
@@ -235,13 +240,15 @@ class eo_fa_adapter_bench;
     out_record_t record;
     beat_t       expected;
     bit          expect_valid;
-    expect_valid = out_head < epoch.outs[adapter].size() && epoch.outs[adapter][out_head].cycle == cycle;
+    expect_valid = out_head < epoch.outs[adapter].size() &&
+        epoch.outs[adapter][out_head].cycle == cycle;
     if (!expect_valid) begin
       if (outputs.cl_tx_valid) begin
-        report(cycle, "cl_tx", $sformatf("word of channel %0d%s with no word in the expectations",
-                                         outputs.cl_tx_channel, outputs.cl_tx_fill ? string'(" (fill)") : string'("")),
+        report(cycle, "cl_tx", $sformatf("word of channel %0d, fill %0d, with none expected",
+                                         outputs.cl_tx_channel, outputs.cl_tx_fill),
                "playout, section 9");
-      end else if (outputs.cl_tx_channel != 0 || outputs.cl_tx_data != '0 || outputs.cl_tx_fill) begin
+      end else if (outputs.cl_tx_channel != 0 || outputs.cl_tx_data != '0 || outputs.cl_tx_fill)
+      begin
         report(cycle, "cl_tx", "channel, data or fill not zero while valid is low", "section 2");
       end
       return;
@@ -299,7 +306,8 @@ class eo_fa_adapter_bench;
           outputs.be_announce_reserved != 2'(record.reserved) ||
           outputs.be_announce_active != 2'(record.active)) begin
         report(cycle, "be_announce", $sformatf(
-               "valid %0d frame %0d slot %0d reserved %0d active %0d, expected frame %0d slot %0d reserved %0d active %0d (exp line %0d)",
+               {"valid %0d frame %0d slot %0d reserved %0d active %0d, expected frame %0d ",
+                "slot %0d reserved %0d active %0d (exp line %0d)"},
                outputs.be_announce_valid, outputs.be_announce_frame, outputs.be_announce_slot,
                outputs.be_announce_reserved, outputs.be_announce_active, record.frame, record.slot,
                record.reserved, record.active, record.line), "segmenter, section 10.1");
@@ -352,7 +360,8 @@ class eo_fa_adapter_bench;
       be_beats++;
       if (!outputs.be_rx_beat_valid[plane] || outputs.be_rx_beat[plane] != 3'(record.beat) ||
           outputs.be_rx_data[plane] != record.data) begin
-        report(cycle, pins, $sformatf("valid %0d beat %0d data %h, expected beat %0d data %h (exp line %0d)",
+        report(cycle, pins, $sformatf({"valid %0d beat %0d data %h, expected beat %0d data %h ",
+                                       "(exp line %0d)"},
                                       outputs.be_rx_beat_valid[plane], outputs.be_rx_beat[plane],
                                       outputs.be_rx_data[plane], record.beat, record.data,
                                       record.line), "link receive, section 10.2");
@@ -385,7 +394,8 @@ class eo_fa_adapter_bench;
         outputs.be_rx_header_valid != 0 || outputs.be_rx_beat_valid != 0 || outputs.pready ||
         outputs.irq) begin
       report(cycle, "outputs", $sformatf(
-             "in reset: fab_tx_valid %0d cl_tx_valid %0d be_announce_valid %0d be_rx_header_valid %0d be_rx_beat_valid %0d pready %0d irq %0d",
+             {"in reset: fab_tx_valid %0d cl_tx_valid %0d be_announce_valid %0d ",
+              "be_rx_header_valid %0d be_rx_beat_valid %0d pready %0d irq %0d"},
              outputs.fab_tx_valid, outputs.cl_tx_valid, outputs.be_announce_valid,
              outputs.be_rx_header_valid, outputs.be_rx_beat_valid, outputs.pready, outputs.irq),
              "section 14");
@@ -435,9 +445,13 @@ class eo_fa_adapter_bench;
 
   function string summary();
     return $sformatf(
-        "%s: %0d fab_tx cells (%0d beats), %0d words and %0d fill words out, %0d announces (%0d unexpected ones spared), %0d headers and %0d beats on be_rx, %0d irq changes, %0d accesses (%0d started late), %0d of %0d clock recovery records read through CH_FREQ (%0d superseded in their cycle, %0d missed)",
-        label, tx_cells, tx_beats, words_out, fills_out, announces, spared, headers, be_beats, irq_changes,
-        accesses, slipped, probed_total, probe_records, superseded_total, missed_total);
+        {"%s: %0d fab_tx cells (%0d beats), %0d words and %0d fill words out, %0d announces ",
+         "(%0d unexpected ones spared), %0d headers and %0d beats on be_rx, %0d irq changes, ",
+         "%0d accesses (%0d started late), %0d of %0d clock recovery records read through ",
+         "CH_FREQ (%0d superseded in their cycle, %0d missed)"},
+        label, tx_cells, tx_beats, words_out, fills_out, announces, spared, headers, be_beats,
+        irq_changes, accesses, slipped, probed_total, probe_records, superseded_total,
+        missed_total);
   endfunction
 
   function void close_epoch();

@@ -168,7 +168,8 @@ class eo_fa_fabric;
     int          start;
     start = release_cycle[plane];
     if (load_frame[plane] != 0) begin
-      add_write(operations, start, header_constant("EO_FRAME_LOAD"), load_frame[plane], "FRAME_LOAD");
+      add_write(operations, start, header_constant("EO_FRAME_LOAD"), load_frame[plane],
+                "FRAME_LOAD");
     end
     add_write(operations, start, header_constant("EO_GRANT_LEAD"),
               header_constant("EO_GRANT_LEAD_MIN"), "GRANT_LEAD");
@@ -176,8 +177,8 @@ class eo_fa_fabric;
               "CTRL");
     for (int a = 0; a < adapters; a++) begin
       add_write(operations, start, header_address("ELEMENT_PORT_CTRL", a),
-                header_constant("EO_PORT_CTRL_RX_EN_MASK") | header_constant("EO_PORT_CTRL_TX_EN_MASK"),
-                "PORT_CTRL");
+                header_constant("EO_PORT_CTRL_RX_EN_MASK") |
+                header_constant("EO_PORT_CTRL_TX_EN_MASK"), "PORT_CTRL");
     end
 
     // One element switch for each frame that any adapter switches at
@@ -328,13 +329,18 @@ class eo_fa_fabric;
     expect_valid = epoch.received[adapter][plane].beat_at(cycle, expected, item, beat);
     if (valid && !expect_valid && carried[adapter][plane]) return;
     if (valid != expect_valid || (valid && data != expected)) begin
-      eo_fa_log::error(cycle, $sformatf(
-                       "joined fabric: adapter %0d fab_rx[%0d] valid %0d, the rx records give valid %0d%s (element %0d or its setup)",
-                       adapter, plane, valid, expect_valid,
-                       expect_valid ? $sformatf(" for %s of stim line %0d%s", item.describe_beat(beat),
-                                                item.line, valid && beat == 0 ?
-                                                {": ", beat0_difference(data, expected)} : "") : "",
-                       plane));
+      string record;
+      record = "";
+      if (expect_valid) begin
+        record = $sformatf(" for %s of stim line %0d", item.describe_beat(beat), item.line);
+      end
+      if (valid && expect_valid && beat == 0) begin
+        record = {record, ": ", beat0_difference(data, expected)};
+      end
+      eo_fa_log::error(cycle, $sformatf({"joined fabric: adapter %0d fab_rx[%0d] valid %0d, ",
+                                         "the rx records give valid %0d%s (element %0d or its ",
+                                         "setup)"}, adapter, plane, valid, expect_valid, record,
+                                        plane));
     end
     if (valid) checked_beats++;
   endfunction

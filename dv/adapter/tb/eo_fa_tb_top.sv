@@ -293,6 +293,10 @@ module eo_fa_tb_top #(
     return inputs;
   endfunction
 
+  function automatic string joined_note();
+    return joined ? ", joined through one element per plane" : "";
+  endfunction
+
   task automatic run_epoch(eo_fa_epoch epoch, int index);
     int first;
     first = -epoch.reset_cycles;
@@ -434,7 +438,7 @@ module eo_fa_tb_top #(
     second_enable = active_adapters == 2;
     fabric_enable = joined;
     $display("NOTE %s: %0d epochs, %0d adapters%s", case_name, reader.epochs.size(),
-             active_adapters, joined ? string'(", joined through one element per plane") : string'(""));
+             active_adapters, joined_note());
 
     total_cycles = IDLE_MARGIN + FINAL_RESET;
     foreach (reader.epochs[e]) begin
@@ -468,7 +472,9 @@ module eo_fa_tb_top #(
     if (joined) $display("NOTE joined fabric: %0d beats at the adapter pins matched the rx records",
                          fabric.checked_beats);
     for (int a = 0; a < active_adapters; a++) begin
-      if (benches[a].tx_cells == 0) eo_fa_log::summary_error($sformatf("adapter %0d: no cell checked", a));
+      if (benches[a].tx_cells == 0) begin
+        eo_fa_log::summary_error($sformatf("adapter %0d: no cell checked", a));
+      end
       if (benches[a].probe_records != 0 && benches[a].probed_total == 0) begin
         eo_fa_log::summary_error($sformatf("adapter %0d: no clock recovery record was read", a));
       end
