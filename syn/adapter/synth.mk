@@ -1,10 +1,6 @@
 # ----------------------------------------------------------------------------
 # synth.mk : adapter synthesis and timing at 400 MHz
 # ----------------------------------------------------------------------------
-# make fa-synth synthesizes eo_fa_top with its hierarchy kept and reports
-# each unit's paths. make fa-synth-unit UNIT=name synthesizes one module
-# alone, in a generated wrapper that gives each signal of its interfaces a
-# port with the element's pin budget.
 
 .PHONY: fa-synth fa-synth-unit
 
@@ -39,6 +35,10 @@ $(FA_SYNTH_LIB)/unpacked:
 # ============================================================================
 # Synthesis and timing
 # ============================================================================
+# The whole top keeps its hierarchy, and the report gives the worst path
+# inside each unit and between units. A unit alone (UNIT=name, any module
+# of the top) sits in a generated wrapper that gives each signal of its
+# interfaces a port, so every interface signal takes the pin budget.
 
 # fa_synth_run TOP,OUT,SOURCES,PARAMS
 define fa_synth_run
