@@ -124,8 +124,11 @@ include dv/adapter/model/model.mk
 include dv/adapter/unit/unit.mk
 include dv/adapter/tb/dpll/dpll.mk
 include dv/adapter/mutants/mutants.mk
+include dv/adapter/adapter.mk
+include syn/adapter/synth.mk
 
-test: model-test engine-test sched-test ram-test tb-test fa-model-test
+test: model-test engine-test sched-test ram-test tb-test fa-model-test fa-unit-test fa-dpll-test \
+      fa-test
 
 SPACING_JOBS ?= 4
 
@@ -253,8 +256,9 @@ CI_COVERAGE    ?= 1
 CI_FORMAL      ?= 1
 KNOWN_FAILURES :=
 
-CI_CHECKS := lint elab $(if $(filter 1,$(CI_FORMAL)),formal)
+CI_CHECKS := lint elab fa-lint fa-elab $(if $(filter 1,$(CI_FORMAL)),formal)
 CI_COUNTS := model-test fa-model-test engine-test $(if $(SCHED_LOGS),sched-test) ram-test mutant-summary \
+             fa-test fa-unit-test fa-dpll-test fa-mutant-summary \
              $(if $(filter 1,$(CI_COVERAGE)),coverage-report)
 CI_STEPS  := $(CI_CHECKS) $(CI_COUNTS)
 
@@ -263,6 +267,9 @@ $(BUILD)/ci/sched-test.status: $(SCHED_LOGS)
 $(BUILD)/ci/ram-test.status: $(BUILD)/ram_results/ram.log
 $(BUILD)/ci/mutant-summary.status: $(MUTANT_RESULTS) $(MUTANT_BASELINES)
 $(BUILD)/ci/coverage-report.status: $(COVERAGE_LOGS)
+$(BUILD)/ci/fa-unit-test.status: $(FA_UNIT_LOGS)
+$(BUILD)/ci/fa-dpll-test.status: $(FA_DPLL_LOGS)
+$(BUILD)/ci/fa-mutant-summary.status: $(FA_MUTANT_RESULTS) $(FA_MUTANT_BASELINES)
 
 # A step records its exit status, so a failing step never stops the others
 $(CI_STEPS:%=$(BUILD)/ci/%.status): $(BUILD)/ci/%.status:
