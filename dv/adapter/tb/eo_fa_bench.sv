@@ -8,6 +8,7 @@ class eo_fa_adapter_bench;
   int               channels;
   bit               noise;
   bit               spare_announces;
+  int               spared_cycles[$];
   string            label;
   eo_fa_apb_master  apb;
   eo_fa_epoch       epoch;
@@ -31,7 +32,6 @@ class eo_fa_adapter_bench;
   bit [31:0]        fill_words[8];
   int               fill_cycles[$];
   beat_t            fill_values[$];
-  int               fill_head;
 
   // Checked pins and records
   longint           tx_beats;
@@ -87,7 +87,7 @@ class eo_fa_adapter_bench;
     fill_words    = '{default: 0};
     fill_cycles   = '{-1};
     fill_values   = '{'0};
-    fill_head     = 0;
+    spared_cycles = '{};
     for (int p = 0; p < PLANES; p++) begin
       answer_head[p]      = 0;
       answer_beat_head[p] = 0;
@@ -198,6 +198,7 @@ class eo_fa_adapter_bench;
     end
     check_client(cycle, outputs);
     check_announce(cycle, outputs);
+    check_spared(cycle, outputs.fab_tx_valid);
     check_irq(cycle, outputs.irq);
   endfunction
 
@@ -314,6 +315,7 @@ class eo_fa_adapter_bench;
       end
     end else if (outputs.be_announce_valid && spare_announces) begin
       spared++;
+      spared_cycles.push_back(cycle);
     end else if (outputs.be_announce_valid) begin
       report(cycle, "be_announce", $sformatf("announce of frame %0d slot %0d with none expected",
                                              outputs.be_announce_frame, outputs.be_announce_slot),
@@ -321,6 +323,22 @@ class eo_fa_adapter_bench;
     end else if (outputs.be_announce_frame != 0 || outputs.be_announce_slot != 0 ||
                  outputs.be_announce_reserved != 0 || outputs.be_announce_active != 0) begin
       report(cycle, "be_announce", "fields not zero while valid is low", "section 2");
+    end
+  endfunction
+
+  // With +spare_announces an announce that the expectations lack passes
+  // only when its slot's cell is then abandoned, which shows as no beat on
+  // either plane 32 cycles later. This looks past the announce of a slot that
+  // a later timer load or the epoch's end abandons (interface specification,
+  // sections 4.3 and 10.1) while a failure is reduced.
+  function void check_spared(int cycle, bit [1:0] fab_tx_valid);
+    while (spared_cycles.size() > 0 && spared_cycles[0] + 32 <= cycle) begin
+      if (spared_cycles[0] + 32 == cycle && fab_tx_valid != 0) begin
+        report(cycle, "be_announce", $sformatf({"the unexpected announce of cycle %0d was not ",
+                                                "abandoned, its cell is on fab_tx"},
+                                               spared_cycles[0]), "segmenter, section 10.1");
+      end
+      void'(spared_cycles.pop_front());
     end
   endfunction
 
