@@ -73,8 +73,8 @@ class eo_fa_apb_master;
   endfunction
 
   // Each record is probed by a read that completes from its cycle + 1 up to
-  // the next record of its channel, and the read returns f_c of the last
-  // record before the completion cycle, as the case generator reads CH_FREQ
+  // the next record of its channel. CH_FREQ returns the bank register as it
+  // stands in the setup cycle s, which holds f_c of cycle s + 1.
   function void load_probes(dpll_record_t records[$], int channels);
     int next[int];
     probes     = records;
@@ -272,7 +272,7 @@ class eo_fa_apb_master;
     channel = probe.channel;
     check_timing(cycle, $sformatf("%s CH_FREQ[%0d] probe", label, channel), TIMING_REGISTER);
     while (frequency_heads[channel] < frequencies[channel].size() &&
-           frequencies[channel][frequency_heads[channel]].cycle < cycle) begin
+           frequencies[channel][frequency_heads[channel]].cycle <= setup_cycle + 1) begin
       frequency_heads[channel]++;
     end
     expected = frequency_heads[channel] == 0 ? 0 :
