@@ -6,7 +6,9 @@
 // the completion rules, the response and the read value of their completion
 // cycle. Setup accesses of the joined fabric start when the bus is free and
 // must be accepted. Between case accesses the master reads CH_FREQ to see
-// each clock recovery update of the expectations.
+// each clock recovery update of the expectations. +let_accesses_slip starts
+// a case access late without an error when the one before it completes
+// late, which shows what else fails while a slow access is reduced.
 
 class eo_fa_apb_master;
   typedef enum {

@@ -7,8 +7,6 @@ class eo_fa_adapter_bench;
   int               beats;
   int               channels;
   bit               noise;
-  bit               spare_announces;
-  int               spared_cycles[$];
   string            label;
   eo_fa_apb_master  apb;
   eo_fa_epoch       epoch;
@@ -43,7 +41,6 @@ class eo_fa_adapter_bench;
   longint           be_beats;
   longint           irq_changes;
   longint           accesses;
-  longint           spared;
   longint           slipped;
   longint           probed_total;
   longint           probe_records;
@@ -56,8 +53,6 @@ class eo_fa_adapter_bench;
     channels    = build_channels;
     noise       = drive_noise;
     label       = $sformatf("adapter %0d", index);
-    spare_announces = $test$plusargs("spare_announces");
-    spared          = 0;
     slipped         = 0;
     apb         = new(label, 1);
     noise_state = 64'h2545_F491_4F6C_DD1D ^ 64'(index);
@@ -87,7 +82,6 @@ class eo_fa_adapter_bench;
     fill_words    = '{default: 0};
     fill_cycles   = '{-1};
     fill_values   = '{'0};
-    spared_cycles = '{};
     for (int p = 0; p < PLANES; p++) begin
       answer_head[p]      = 0;
       answer_beat_head[p] = 0;
@@ -198,7 +192,6 @@ class eo_fa_adapter_bench;
     end
     check_client(cycle, outputs);
     check_announce(cycle, outputs);
-    check_spared(cycle, outputs.fab_tx_valid);
     check_irq(cycle, outputs.irq);
   endfunction
 
@@ -313,9 +306,6 @@ class eo_fa_adapter_bench;
                outputs.be_announce_reserved, outputs.be_announce_active, record.frame, record.slot,
                record.reserved, record.active, record.line), "segmenter, section 10.1");
       end
-    end else if (outputs.be_announce_valid && spare_announces) begin
-      spared++;
-      spared_cycles.push_back(cycle);
     end else if (outputs.be_announce_valid) begin
       report(cycle, "be_announce", $sformatf("announce of frame %0d slot %0d with none expected",
                                              outputs.be_announce_frame, outputs.be_announce_slot),
@@ -323,22 +313,6 @@ class eo_fa_adapter_bench;
     end else if (outputs.be_announce_frame != 0 || outputs.be_announce_slot != 0 ||
                  outputs.be_announce_reserved != 0 || outputs.be_announce_active != 0) begin
       report(cycle, "be_announce", "fields not zero while valid is low", "section 2");
-    end
-  endfunction
-
-  // With +spare_announces an announce that the expectations lack passes
-  // only when its slot's cell is then abandoned, which shows as no beat on
-  // either plane 32 cycles later. This looks past the announce of a slot that
-  // a later timer load or the epoch's end abandons (interface specification,
-  // sections 4.3 and 10.1) while a failure is reduced.
-  function void check_spared(int cycle, bit [1:0] fab_tx_valid);
-    while (spared_cycles.size() > 0 && spared_cycles[0] + 32 <= cycle) begin
-      if (spared_cycles[0] + 32 == cycle && fab_tx_valid != 0) begin
-        report(cycle, "be_announce", $sformatf({"the unexpected announce of cycle %0d was not ",
-                                                "abandoned, its cell is on fab_tx"},
-                                               spared_cycles[0]), "segmenter, section 10.1");
-      end
-      void'(spared_cycles.pop_front());
     end
   endfunction
 
@@ -463,11 +437,11 @@ class eo_fa_adapter_bench;
 
   function string summary();
     return $sformatf(
-        {"%s: %0d fab_tx cells (%0d beats), %0d words and %0d fill words out, %0d announces ",
-         "(%0d unexpected ones spared), %0d headers and %0d beats on be_rx, %0d irq changes, ",
+        {"%s: %0d fab_tx cells (%0d beats), %0d words and %0d fill words out, %0d announces, ",
+         "%0d headers and %0d beats on be_rx, %0d irq changes, ",
          "%0d accesses (%0d started late), %0d of %0d clock recovery records read through ",
          "CH_FREQ (%0d superseded in their cycle, %0d missed)"},
-        label, tx_cells, tx_beats, words_out, fills_out, announces, spared, headers, be_beats,
+        label, tx_cells, tx_beats, words_out, fills_out, announces, headers, be_beats,
         irq_changes, accesses, slipped, probed_total, probe_records, superseded_total,
         missed_total);
   endfunction
