@@ -131,45 +131,62 @@ module eo_fa_playout #(
     end
   end
 
-  logic                  read_valid_q;
-  logic [ CHANNEL_W-1:0] read_channel_q;
-  logic [WORD_NUM_W-1:0] read_after_q;
-  logic [    BASE_W-1:0] read_base_q;
-  logic [    SIZE_W-1:0] read_size_q;
-  logic                  read_acquired_q;
+  // Lane and row of the picked word
+  logic [WORD_NUM_W-1:0] pick_word;
+  logic [    LANE_W-1:0] pick_lane;
+  logic [    BASE_W-1:0] pick_row_offset;
+  logic [     ROW_W-1:0] pick_row;
+
+  assign pick_word = after_word - 1'b1;
+  assign pick_lane = pick_word[LANE_W-1:0];
+  assign pick_row_offset = BASE_W'(pick_word[WORD_NUM_W-1:LANE_W]) &
+      ((BASE_W'(1) << pick_size) - 1'b1);
+  assign pick_row = ROW_W'(pick_base | pick_row_offset);
+
+  logic                             read_valid_q;
+  logic [ CHANNEL_W-1:0]            read_channel_q;
+  logic [WORD_NUM_W-1:0]            read_word_q;
+  logic                             read_acquired_q;
+  logic [     LANES-1:0]            read_enable_q;
+  logic [     LANES-1:0][ROW_W-1:0] read_row_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) read_valid_q <= 1'b0;
-    else read_valid_q <= pick_valid_q;
+    if (!rst_n) begin
+      read_valid_q  <= 1'b0;
+      read_enable_q <= '0;
+    end else begin
+      read_valid_q <= pick_valid_q;
+      for (int lane = 0; lane < LANES; lane++) begin
+        read_enable_q[lane] <= pick_valid_q && pick_lane == LANE_W'(lane);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     read_channel_q  <= pick_channel_q;
-    read_after_q    <= after_word;
-    read_base_q     <= pick_base;
-    read_size_q     <= pick_size;
+    read_word_q     <= pick_word;
     read_acquired_q <= acquire_q && acquire_channel_q == pick_channel_q;
+  end
+
+  // Every lane keeps its own copy of the row, loaded only for its own reads,
+  // so that each register drives the address pins of one lane's tiles and
+  // synthesis cannot merge the copies.
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (pick_valid_q && pick_lane == LANE_W'(lane)) read_row_q[lane] <= pick_row;
+    end
   end
 
   // ==========================================================================
   // Lane read (y + 2)
   // ==========================================================================
 
-  logic [  WORD_NUM_W-1:0] read_word;
-  logic [      LANE_W-1:0] read_lane;
-  logic [      BASE_W-1:0] read_row_offset;
-  logic [       ROW_W-1:0] read_row;
   logic [  PLAY_TAG_W-1:0] read_tag;
   logic [GENERATION_W-1:0] read_generation;
   logic [  WORD_NUM_W-1:0] read_expected;
   logic                    sweeping_q;
 
-  assign read_word = read_after_q - 1'b1;
-  assign read_lane = read_word[LANE_W-1:0];
-  assign read_row_offset = BASE_W'(read_word[WORD_NUM_W-1:LANE_W]) &
-      ((BASE_W'(1) << read_size_q) - 1'b1);
-  assign read_row = ROW_W'(read_base_q | read_row_offset);
-  assign read_tag = {read_generation, read_word[WORD_NUM_W-1:LANE_W]};
+  assign read_tag = {read_generation, read_word_q[WORD_NUM_W-1:LANE_W]};
 
   always_comb begin
     read_generation = '0;
@@ -198,9 +215,9 @@ module eo_fa_playout #(
 
   always_ff @(posedge clk) begin
     compare_channel_q  <= read_channel_q;
-    compare_lane_q     <= read_lane;
+    compare_lane_q     <= read_word_q[LANE_W-1:0];
     compare_tag_q      <= read_tag;
-    compare_word_q     <= read_word;
+    compare_word_q     <= read_word_q;
     compare_expected_q <= read_expected;
     compare_acquired_q <= read_acquired_q;
     compare_swept_q    <= sweeping_q;
@@ -229,14 +246,12 @@ module eo_fa_playout #(
     logic                 write_enable;
     logic   [  ROW_W-1:0] write_address;
     entry_t               write_entry;
-    logic                 read_enable;
     logic   [ENTRY_W-1:0] read_data;
 
     assign write_enable = play.write[lane] || sweeping_q;
     assign write_address = play.write[lane] ? play.row[lane] : sweep_row_q;
     assign write_entry   = play.write[lane] ? entry_t'({1'b1, play.tag[lane], play.data[lane]}) :
         entry_t'('0);
-    assign read_enable = read_valid_q && read_lane == LANE_W'(lane);
 
     eo_ram_1r1w #(
         .DEPTH(ROWS),
@@ -246,8 +261,8 @@ module eo_fa_playout #(
         .write_enable (write_enable),
         .write_address(write_address),
         .write_data   (write_entry),
-        .read_enable  (read_enable),
-        .read_address (read_row),
+        .read_enable  (read_enable_q[lane]),
+        .read_address (read_row_q[lane]),
         .read_data    (read_data)
     );
 
