@@ -12,9 +12,8 @@ finding below is a concrete case that broke the plan, and its fix is now part
 of the adapter's interface specification or its clock recovery
 specification. The last column names the case that covers it. The cases are
 those of ``dv/adapter/tests/cases``, which ``make fa-model-test`` generates
-and audits on the reference model, and the frequency figures come from
-``make fa-rate-study``. The adapter RTL and its top-level testbench are not
-part of this repository yet, so no case has run against RTL.
+and audits on the reference model and ``make fa-test`` runs on the RTL, and
+the frequency figures come from ``make fa-rate-study``.
 
 The findings are listed in the following table.
 
@@ -45,7 +44,8 @@ FS-1  A one-bit generation that changes only at            Medium   Two-bit gene
 FS-2  A cell built before the channel's first word carries Medium   TS_VALID in the adaptation header. A cell without  ``ts_valid``
       R = 0 and TS = 0, and the far end acquires on it,             it delivers its count but gives no clock recovery
       then reacquires once real samples arrive                      sample and never acquires
-FS-3  The playout buffer is never cleared, so an entry     High     Each entry has a written bit, and a sweep after    Not covered: no case reaches the
-      that was never written can match its tag by chance            ``rst_n`` clears every row. A pick whose read      sweep, because cells arrive
-      after power-up and leave as an unflagged word                 falls in the sweep leaves as fill                  thousands of cycles after reset
+FS-3  The playout buffer is never cleared, so an entry     High     Each entry has a written bit, and a sweep after    The egress unit testbench
+      that was never written can match its tag by chance            ``rst_n`` clears every row. A pick whose read      (random RAM contents, reset in
+      after power-up and leave as an unflagged word                 falls in the sweep leaves as fill                  mid-run). No top-level case
+                                                                                                                       reaches the sweep
 ===== ==================================================== ======== ================================================== ================================
