@@ -95,9 +95,8 @@ Measure                  Result                                        Make targ
 Lint and elaboration     Verilator -Wall and slang at both sizes, and  ``make fa-lint``,
                          Yosys finds no latch, loop, undriven or       ``make fa-elab``
                          multiply driven net
-Top-level cases          53 of 54 runs pass (34 full size, 20 proof   ``make fa-test``
-                         size), ``reset_rx_en`` at proof size fails
-                         (section 6)
+Top-level cases          54 passed, 0 failed (34 full size, 20 proof   ``make fa-test``
+                         size)
 Unit testbenches         16 passed, 0 failed                           ``make fa-unit-test``
 Clock recovery cases     22 passed, 0 failed (11 cases at two sizes)   ``make fa-dpll-test``
 Mutants                  30 rows: 27 killed, 2 waived, 1 surviving     ``make fa-mutants``
@@ -115,11 +114,6 @@ Model cases              54 case files generated and audited, model    ``make fa
 * The clock recovery's phase P_c is checked at the top level only through
   the frequency word and the words played. The clock recovery testbench
   checks its integer part through every tick and load.
-* ``reset_rx_en`` at proof size fails. After RX_EN of a plane is cleared
-  and set again, CH_FREQ of channel 0 reads one unit of the last place below
-  the model's f_c from cycle 8,624 on. The clock recovery testbench passes,
-  so the difference lies in the samples that reach the clock recovery in
-  this case, and it is not yet traced.
 * Mutant FA14 survives, and FA06 and FA27 are waived with their reasons in
   the table.
 * Coverage of the adapter RTL is not measured yet, and the adapter has no

@@ -137,7 +137,7 @@ $(BUILD)/fa_results/proof/%.log: $(BUILD)/fa_tb_proof/Veo_fa_tb_top $(BUILD)/fa_
 
 # Failing cases listed in the README known issues, reported without failing
 # the run
-FA_KNOWN_FAILURES := proof/reset_rx_en
+FA_KNOWN_FAILURES :=
 
 FA_LOGS := $(FA_CASES_FULL:%=$(BUILD)/fa_results/full/%.log) \
            $(FA_CASES_PROOF:%=$(BUILD)/fa_results/proof/%.log)

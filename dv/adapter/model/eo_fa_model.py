@@ -1046,6 +1046,7 @@ RX_WINDOW_LOW      = WINDOW_OFFSET
 RX_WINDOW_HIGH     = WINDOW_OFFSET + SKEW_MAX
 RX_MAP_READ        = 32
 RX_CHECK           = (48, 49)
+RX_TAG_READ        = 40
 PLAY_READ          = 2
 PLAY_PIN           = 4
 LOCK_LOSS_HEADERS  = 7
@@ -1504,6 +1505,12 @@ class Adapter:
                     continue
                 entries[index] = cell
                 if cell.header.type != TYPE_TDM:
+                    continue
+                # RX_EN clear clears the deskew tags, so only a cell whose tag
+                # is read while RX_EN is still set reaches the reassembler
+                tag_read = self.timer.cycle_of(SLOT_CYCLES * index + RX_TAG_READ, item.arrival)
+                enable = self.settings.rx_enable[plane]
+                if not all(enable.at(cycle) for cycle in range(item.arrival, tag_read + 1)):
                     continue
                 check = self.timer.cycle_of(SLOT_CYCLES * index + RX_CHECK[plane],
                                             item.arrival)
