@@ -349,24 +349,51 @@ was started only once no other layout was in its own detailed routing.
 
 ## Fabric adapter
 
-The line-card fabric adapter (`eo_fa_top`) is the first companion block of
-the element. It segments ODU client streams into the element's cells on two
-fabric planes, rebuilds each stream at the far side in order, and recovers
-each client clock from cell timestamps with a digital PLL per channel. Its
+The line-card fabric adapter (`eo_fa_top`, `rtl/adapter/`, file list
+`rtl/adapter/eo_fa_top.f`) is the first companion block of the element. It
+segments ODU client streams into the element's cells on two fabric planes,
+rebuilds each stream at the far side in order, and recovers each client
+clock from cell timestamps with a digital PLL per channel. It reuses the
+element's package (cell format, CRC), RAM wrappers and counter block. Its
 interface specification (`doc/adapter/interface.rst`), clock recovery
-arithmetic (`doc/adapter/clock_recovery.rst`), review record
-(`doc/adapter/design_review.rst`), register header (`sw/eo_fa_regs.h`),
-reference model and case definitions are in this repository. Its RTL and
-testbenches are not, because they follow release 1.0 of the element.
+specification (`doc/adapter/clock_recovery.rst`), review record
+(`doc/adapter/design_review.rst`), verification results
+(`doc/adapter/verification.rst`) and register header (`sw/eo_fa_regs.h`)
+are in this repository, with its reference model, cases, testbenches,
+mutant table (`dv/adapter/mutants/mutants.tsv`) and synthesis scripts
+(`syn/adapter/`).
 
-The figures below were measured on the reference model only, with the make
-target named in each row. No adapter figure has been measured on RTL.
+```
+ cl_rx --> eo_fa_ingress --takes--> eo_fa_segmenter --> fab_tx[0..1]
+           (word buffer, R, TS)      (cells, W, best-effort announce)
+                                        ^ ingress row
+ APB <--> eo_fa_csr ---------------> eo_fa_slot_maps <-- eo_fa_timer (lock)
+                                        v egress row          ^ headers
+ fab_rx[0..1] --> eo_fa_link_rx --cells--> eo_fa_reassembler --samples--> eo_fa_dpll
+                  (deskew)                 (E, acquisition)                 | NCO ticks
+ cl_tx <---------------------------------- eo_fa_playout <------------------+
+```
+
+| Target | What it runs |
+|---|---|
+| `make fa-lint` | Verilator `-Wall` and slang on the adapter at production and proof size |
+| `make fa-elab` | Yosys elaboration of the adapter with latch, loop and driver checks |
+| `make fa-test` | Every adapter case on `eo_fa_top` at every size it lists, against the reference model's expectation files |
+| `make fa-unit-test` | The unit testbenches of the timer and link receive, slot maps, reassembler and playout, ingress buffer and segmenter, and register block |
+| `make fa-dpll-test` | The clock recovery testbench against the clock recovery model |
+| `make fa-mutants` | Every mutant of `dv/adapter/mutants/mutants.tsv` against its catching test |
+| `make fa-synth` | Synthesis of the adapter onto ASAP7 with the hierarchy kept, and worst paths at 400 MHz (`make fa-synth-unit UNIT=name` for one unit; outside `make ci`) |
+
+The figures below were measured with the make target named in each row.
+Targets are the adapter architecture's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Frequency | f_c within +-1 ppm of the client rate averaged over one frame, within 50 frames of a 20 ppm step, at every rate | worst frame average 0.750 ppm (ODU0 at +20 ppm), 38 to 44 frames to settle after a step of 0 to +20 ppm, over ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex with four ODU2.ts, one channel on one plane each | `make fa-rate-study` |
-| Fixed latency, model loopback | after lock every word within one word period plus 64 cycles of its arrival plus L_c | met in the model's self-test at both sizes (smallest margin 67 cycles at full size, 99 at proof size) | `make fa-model-test` |
-| Cases | every case of `dv/adapter/tests/cases` generated and audited | 50 case files (32 full size, 18 proof size) | `make fa-model-test` |
+| Transparency and fixed latency | every word bit-exact and in order, none lost or duplicated, over two planes, across a map switchover; every word within one word period plus 64 cycles of its arrival plus L_c after lock | every word of every case at the exact cycle, channel and data the reference model gives, 54 of 54 runs (34 full size, 20 proof size), including both planes (`both_planes`), a map switchover (`map_switch`) and two adapters joined through two proof-size elements (`two_adapters`). The model's own loopback meets the latency bound with a smallest margin of 67 cycles at full size | `make fa-test` |
+| Frequency, model | f_c within +-1 ppm of the client rate averaged over one frame, within 50 frames of a 20 ppm step, at every rate | worst frame average 0.750 ppm (ODU0 at +20 ppm), 38 to 44 frames to settle after a step of 0 to +20 ppm, over ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex with four ODU2.ts, one channel on one plane each | `make fa-rate-study` |
+| Clock recovery RTL against the model | every tick, load, lock and frequency word bit-exact | 22 passed, 0 failed (11 cases at full and proof size) | `make fa-dpll-test` |
+| Clock, slow corner, before placement | 400 MHz | every unit alone at production size: worst setup from +213 ps (timer, a pin-to-pin path) to +1,287 ps, the playout +821.8 ps after its lane read address was registered (it missed by -567.1 ps before). Hold fails only on pin paths, whose minimum budget is 0 ps before clock tree synthesis (-50 ps into a RAM data pin). The whole top (510,313 cells, 65,808 flops, 179 macros) was last synthesized before that change | `make fa-synth-unit` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 waived with reasons, 1 surviving (FA14) | `make fa-mutants` |
 
 ## Known issues
 
@@ -460,11 +487,20 @@ finding or a limit of the verification.
 - Verible has no option that aligns `localparam` and `parameter`
   declarations in a module or package body, so `rtl/verible.flags` leaves
   those lines with single spaces instead of columns.
-- The fabric adapter's RTL, its unit and top-level testbenches, proofs,
-  mutants, coverage, synthesis and layout are not in this repository, so
-  none of its targets has been measured on RTL. Its frequency and latency
-  figures come from the reference model alone.
+- Adapter mutant FA14 (a default expected tag in the reassembler's check)
+  survives every test, and FA06 and FA27 are waived with their reasons in
+  `dv/adapter/mutants/mutants.tsv`. An eqy proof of FA14 and FA27 did not
+  finish: the partition through the header CRC was undecided after 27
+  minutes.
+- The adapter has no layout yet (`make pnr` at a reduced size), and its
+  RTL coverage is not measured. Its synthesis was run unit by unit and once
+  for the whole top, before the playout's read address was registered.
 - The adapter's playout sweep after `rst_n` (FS-3 in
-  `doc/adapter/design_review.rst`) is reached by no case, and the two-bit
-  generation of its playout tags can still match a stale entry after four
-  generation steps without a write, as its specification states.
+  `doc/adapter/design_review.rst`) is reached by the egress unit testbench
+  only, and the two-bit generation of its playout tags can still match a
+  stale entry after four generation steps without a write, as its
+  specification states.
+- The adapter's top-level testbench and two unit testbenches (egress and
+  ingress) build with some Verilator warnings not fatal, where the element's
+  testbenches build with every warning fatal. The adapter's RTL itself
+  passes `make fa-lint` with every warning fatal.
