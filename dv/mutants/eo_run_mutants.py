@@ -127,7 +127,7 @@ LABELS = {"proved": "proved equivalent", "survivor": "surviving"}
 # ============================================================================
 
 
-def read_table(table):
+def read_table(table=TABLE):
     lines = table.read_text().splitlines()
     notes = [line for line in lines if line.startswith("#")]
     body = [line for line in lines if line and not line.startswith("#")]
