@@ -19,3 +19,8 @@ lint_off -rule VARHIDDEN -file "*rtl/adapter/eo_fa_timer_if.sv" -match "*local_t
 // The register block's package lists every field position of the register
 // map, and a few are implied by the field beside them
 lint_off -rule UNUSEDPARAM -file "*rtl/adapter/eo_fa_csr_pkg.sv"
+
+// The two planes' take counts share one array, and plane 1's entry reads
+// plane 0's only, so the loop that Verilator reports is between different
+// elements and settles in one pass
+lint_off -rule UNOPTFLAT -file "*rtl/adapter/eo_fa_segmenter.sv"
