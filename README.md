@@ -150,7 +150,7 @@ named in each row. Targets are the element's requirements.
 | RTL line coverage (`rtl/`, checkers excluded) | at least 90 % | 99.8 % (1,511 of 1,514 lines, 8 points excluded with reasons), over 36 full-size and 7 proof-size cases and 56 unit testbench runs | `make coverage` |
 | RTL branch coverage (if, else, case and conditional arms) | at least 90 % | 99.4 % (716 of 720 arms), cover points 9 of 9 | `make coverage` |
 | Proofs at proof size | every property proved | `make formal`: 11 of 11 pass (calendar, switch, ring and credit ring unbounded, 7 bounded, receive cells over a whole frame, two-port demand error runs from the idle state), `credit:counts` the longest at 1,087 s inside a `make ci` beside layouts. `make formal-long`: 6 of 6 pass (engine table and small over a whole first run, engine small_second and over_second over every run by induction from the idle state, receive payload over a whole frame in 1,351 s, credit grants to depth 29), engine small_second the longest at 6,153 s on a shared machine | `make formal`, `make formal-long` |
-| `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants | 34 min 24 s for a clean `.ci/run` from a fresh checkout on an otherwise idle machine, 316 passed, 0 failed. A run that shared its first half hour with a layout took 50 min 14 s | `.ci/run` |
+| `make ci` run time on 8 cores | at most 30 minutes with coverage, proofs and mutants, and never over 45 | 64 min 51 s for a `.ci/run` from a fresh checkout with the adapter's checks added, 473 passed, 9 failed (see the known issues), on a machine that also ran two adapter proofs. The element alone took 34 min 24 s on an idle machine | `.ci/run` |
 
 ## Worst paths after synthesis
 
@@ -462,9 +462,19 @@ finding or a limit of the verification.
   register values and cannot assume the reset that hides a reset-value
   change. The proofs hold at proof size only, and M33's from the first reset
   on rather than from power-up.
-- `make ci` takes 34 min 24 s on an idle 8-core machine from a fresh
-  checkout, over the half-hour aim for a run with coverage, proofs and
-  mutants and under the 45-minute limit.
+- The last `.ci/run` from a fresh checkout took 64 min 51 s, over the
+  45-minute limit, and ended 473 passed, 9 failed. Seven failures were the
+  element's mutant equivalence proofs, which stopped before they ran when the
+  mutant table reader gained a table argument, and two were the adapter's
+  unit testbench and mutant steps, whose ingress testbench did not build
+  with coverage instrumentation on a loop warning. Both are fixed, and
+  `make mutant-equiv` (7 of 7), `make COVERAGE=1 fa-unit-test` (16 of 16)
+  and `make COVERAGE=1 fa-mutants` were rerun on the fixed sources, but the
+  whole `.ci/run` was not. The run time comes mostly from the adapter's
+  full-size cases built with coverage instrumentation that no report reads,
+  from some element case files that were generated again 47 minutes into the
+  run, so that their cases ran a second time (the cause is not yet traced),
+  and from two proof runs beside it.
 - The abort sweep across an engine run's completion (`engine_abort_late`)
   runs at proof size only. At full size a run can end anywhere in more
   than 11,000 cycles, and a sweep with one run per abort cycle would take
