@@ -502,8 +502,10 @@ finding or a limit of the verification.
   `dv/adapter/mutants/mutants.tsv`. An eqy proof of FA14 and FA27 did not
   finish: the partition through the header CRC was undecided after 27
   minutes.
-- The adapter has no layout yet (`make pnr` at a reduced size), and its
-  RTL coverage is not measured. Its synthesis was run unit by unit and once
+- The adapter has no layout yet (`make pnr` at a reduced size), its RTL
+  coverage is not measured, and its proofs at proof size (a map bank never
+  changes inside a frame, the egress plays words in order, every accepted
+  client word leaves in exactly one cell) are not in this repository yet. Its synthesis was run unit by unit and once
   for the whole top, before the playout's read address was registered.
 - The adapter's playout sweep after `rst_n` (FS-3 in
   `doc/adapter/design_review.rst`) is reached by the egress unit testbench
