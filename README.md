@@ -502,6 +502,11 @@ finding or a limit of the verification.
   `dv/adapter/mutants/mutants.tsv`. An eqy proof of FA14 and FA27 did not
   finish: the partition through the header CRC was undecided after 27
   minutes.
+- The adapter's link receiver repeats about 60 lines of the element's
+  receive port delineation, and its register block about 40 lines of the
+  element's APB sequence, rather than sharing a module with them. The
+  adapter's unit testbench harnesses also repeat the top's unit
+  instantiations. These are to be folded into shared pieces.
 - The adapter has no layout yet (`make pnr` at a reduced size), its RTL
   coverage is not measured, and its proofs at proof size (a map bank never
   changes inside a frame, the egress plays words in order, every accepted
