@@ -72,8 +72,10 @@ every control output known.
 | `dv/coverage/` | Coverage report script and exclusions |
 | `syn/` | Elaboration, synthesis and timing scripts and the SDC |
 | `sw/` | C register headers of the element (`eo_regs.h`) and the fabric adapter (`eo_fa_regs.h`) |
-| `doc/adapter/` | Fabric adapter interface and clock recovery specifications, review record |
-| `dv/adapter/` | Fabric adapter reference model, clock recovery model, rate study and case definitions |
+| `doc/adapter/` | Fabric adapter interface and clock recovery specifications, review record, verification results |
+| `rtl/adapter/` | Fabric adapter RTL, bound checkers and `eo_fa_top.f` |
+| `dv/adapter/` | Fabric adapter reference model, clock recovery model, rate study, case definitions, top-level testbench (`tb/`), clock recovery testbench (`tb/dpll/`), unit testbenches (`unit/`) and mutant table (`mutants/`) |
+| `syn/adapter/` | Fabric adapter synthesis and timing scripts |
 
 ## Running
 
