@@ -303,7 +303,10 @@ the last cycle with ``rst_n`` low. In every cycle of a slot whose cell is not
 sent, ``fab_tx_valid`` is low, so a load in cycle z ends the beats on the pins
 from cycle z + 1. After ``rst_n`` the first cell sent is that of transmit slot
 5 of frame 0. A load therefore breaks the beat stream once, and the element's
-receive port delineates again.
+receive port delineates again. A slot abandoned by a load after its announce
+(T - 32) keeps the announce, and its answer is ignored. A slot abandoned after
+its take (T - 9) keeps the take: its words leave the buffer and W advances
+over them, so the far adapter counts them as lost when they are due.
 
 4.4 Receive window and deskew
 -----------------------------
@@ -720,12 +723,13 @@ L_c that is too small plays them as FILL_UNDERRUN and drops them as LATE.
 10.1 Transmit side
 ------------------
 
-For every transmit slot whose cell is sent (section 4.3), the adapter
-announces the slot in cycle T - 32 of the transmit timer. ``be_announce_valid``
-is high for that cycle, which is cycle 0 of transmit slot t - 4, with the frame
-and slot of the cell, ``be_announce_reserved[p]`` set when the ingress map
-reserves the slot on plane p, and ``be_announce_active[p]`` set when plane p is
-active (section 7).
+For every transmit slot whose map read falls after the last transmit timer
+load and the last cycle with ``rst_n`` low, as they stand in T - 32 (section
+4.3), the adapter announces the slot in cycle T - 32 of the transmit timer.
+``be_announce_valid`` is high for that cycle, which is cycle 0 of transmit
+slot t - 4, with the frame and slot of the cell, ``be_announce_reserved[p]``
+set when the ingress map reserves the slot on plane p, and
+``be_announce_active[p]`` set when plane p is active (section 7).
 
 The best-effort port answers in cycle T - 16, 16 cycles after the announce,
 with the fields in the following table for each plane.
@@ -833,7 +837,8 @@ A timer load moves both read positions, and a load of the transmit timer alone
 while a switch is armed disarms it and sets SWITCH_MISSED. A load while it
 drains swaps the remaining map in the load cycle and sets SWITCH_DONE. An arm
 decided in the cycle of a load is accepted, and the load then disarms it and
-sets SWITCH_MISSED.
+sets SWITCH_MISSED. A load in the cycle of the first swap swaps the other map
+in the same cycle and sets SWITCH_DONE.
 
 11.4 Shadow valid
 -----------------
@@ -936,7 +941,8 @@ mapped. MAP_STATUS.ACTIVE_BANK is the ingress map's active bank and
 EGRESS_ACTIVE_BANK the egress map's, which differ only while DRAINING is set.
 LOCK_STATUS.MISMATCHES is the count of mismatches in a row (section 4.2),
 which is 0 while the lock is in HUNT. ACTIVE_VALID is set once either map has
-become active.
+become active. Until a map's first swap its bank field
+(ACTIVE_BANK or EGRESS_ACTIVE_BANK) reads 1, the bank that is not the shadow.
 PLANE_OFFSET.SEEN is set by the first good header in SYNC after ``rst_n`` and
 cleared while RX_EN is clear.
 
@@ -977,7 +983,8 @@ A write with a larger code is refused (section 12.4), so no unit ever sees
 one.
 
 ACQUIRED is the reassembler's acquisition state, and LOCKED and HOLDOVER are
-the clock recovery's. The alarm bits follow section 13.3.
+the clock recovery's. The alarm bits follow section 13.3. CH_LEVEL and CH_FREQ
+return their values as they stand in the setup cycle of the read (a - 1).
 
 12.4 Register rules
 -------------------
@@ -1082,11 +1089,14 @@ cycle.
 --------------------------
 
 Each alarm bit of PLANE_STATUS and CH_STATUS is set in the cycle its event is
-counted, held while set and cleared by writing 1. UNLOCK is set in the cycle
-of the clock recovery's ``unlock`` pulse for the channel, which is the first
-cycle in which its LOCKED reads clear. The bits of INT_STATUS are listed in the
-following table. ``irq`` is high while any set bit is also set in INT_ENABLE,
-and follows INT_STATUS by one cycle.
+counted and reads 1 from the next cycle. It is held while set and cleared by
+writing 1, which takes effect from a + 2 and also clears an event counted in
+a + 1, the completion cycle, as for a counter. INT_STATUS bits follow the same
+rule. UNLOCK is set in the cycle of the clock recovery's ``unlock`` pulse for
+the channel, which is the first cycle in which its LOCKED reads clear. The
+bits of INT_STATUS are listed in the following table. ``irq`` is high while
+any set bit is also set in INT_ENABLE, and follows INT_STATUS by one cycle, so
+it rises two cycles after the event.
 
 === ================ ==========================================================
 Bit Name             Set by

@@ -1,5 +1,6 @@
 rtl/eo_pkg.sv
 rtl/adapter/eo_fa_pkg.sv
+rtl/adapter/eo_fa_csr_pkg.sv
 rtl/adapter/eo_fa_timer_if.sv
 rtl/adapter/eo_fa_rx_header_if.sv
 rtl/adapter/eo_fa_cell_if.sv
@@ -27,6 +28,9 @@ rtl/adapter/eo_fa_dpll_holdover.sv
 rtl/adapter/eo_fa_dpll.sv
 rtl/adapter/eo_fa_playout_arbiter.sv
 rtl/adapter/eo_fa_playout.sv
+rtl/adapter/eo_fa_csr_alarms.sv
+rtl/adapter/eo_fa_csr_decode.sv
+rtl/adapter/eo_fa_csr_channels.sv
 rtl/adapter/eo_fa_csr.sv
 rtl/adapter/eo_fa_top.sv
 rtl/adapter/eo_fa_timer_checker.sv
@@ -35,3 +39,6 @@ rtl/adapter/eo_fa_slot_maps_checker.sv
 rtl/adapter/eo_fa_reassembler_checker.sv
 rtl/adapter/eo_fa_playout_checker.sv
 rtl/adapter/eo_fa_dpll_checker.sv
+rtl/adapter/eo_fa_ingress_checker.sv
+rtl/adapter/eo_fa_segmenter_checker.sv
+rtl/adapter/eo_fa_csr_checker.sv

@@ -39,7 +39,9 @@ and renumber records say how the fabric made them.
 
 Expectation records, every one exact in its cycle:
 
-    tx A P CYCLE LENGTH BEAT0 WORDS   cell at fab_tx (txbeat, txidle as rx)
+    tx A P CYCLE LENGTH BEAT0 WORDS   cell at fab_tx (txbeat, txidle as rx, except
+                                      that txidle adds no FS in slot 0, because
+                                      the adapter never sends FS)
     out A CYCLE CHANNEL INDEX FILL    cl_tx word; INDEX "-" and FILL lost or
                                       underrun for a fill word, whose data is
                                       the FILL register of CYCLE - 1, else
@@ -180,13 +182,16 @@ FIXED_REGISTERS = ("ID", "CONFIG", "CTRL", "ALIGN", "TX_OFFSET", "LOCK_STATUS", 
 # An access starts its setup phase in its cycle s, so its access phase
 # starts in a = s + 1. A register write completes in a + 1 and holds from
 # a + 2, a TX_OFFSET write loads the transmit timer in a + 2, and an arm is
-# decided in a. MAP_ACCESS and counter reads complete later, so a read whose
-# value moves carries the value of each completion cycle up to s + 17.
+# decided in a. SWITCH_FRAME and SWITCH_CTRL complete in a + 2. MAP_ACCESS
+# and counter reads complete later, up to the limit of 16 access cycles, so
+# a read whose value moves carries the value of each completion cycle up to
+# s + 17, and the next access waits until s + 18.
 
 ACCESS_CYCLES  = 3
 ACCESS_DECIDE  = 1
 ACCESS_SPACING = 4
 READ_CHOICES   = 17
+SLOW_SPACING   = READ_CHOICES + 1
 COUNTER_BEHIND = 3
 
 
@@ -259,6 +264,7 @@ class EpochPlan:
         first = fabric.deliver({}, self.end)
         for plan in self.adapters:
             plan.adapter.lock(first)
+            resolve_switches(plan, self.end)
         sent = {}
         for plan in self.adapters:
             traces = list(plan.traces)
@@ -273,6 +279,50 @@ class EpochPlan:
         for plan in self.adapters:
             plan.egress = plan.adapter.receive(self.delivered, self.end)
         return self
+
+
+def resolve_switches(plan, end):
+    """Swap cycles of every accepted arm on the adapter's own timers.
+
+    A switch that meets a timer load is disarmed or swaps its second map
+    early, as the switchover rules give. A load in the cycle of the first
+    swap swaps both maps in that cycle.
+
+    A load of the local timer also loads the transmit timer, and a TX_OFFSET
+    write loads the transmit timer alone. Either counts as a load.
+    """
+    adapter = plan.adapter
+    timer = adapter.timer
+    loads = sorted([segment.first - 1 for segment in timer.segments[1:]]
+                   + [edge for edge, _ in plan.settings.tx_offset.edges()])
+    transmit = adapter.tx_segments(end)
+    for switch in plan.switch["swaps"]:
+        decide = switch["decide"]
+        boundary = switch["boundary"]
+        tx_offset = next(offset for first, offset, following in transmit
+                         if first <= decide < following)
+        swaps = {"in": model.SLOT_CYCLES * (boundary - 5) - tx_offset,
+                 "out": model.SLOT_CYCLES * (boundary + 10) - timer.segment(decide).offset}
+        if (swaps["in"], swaps["out"]) != (switch["in"], switch["out"]):
+            raise model.ModelError(f"switch armed in {decide}: the timers swap the maps in "
+                                   f"{swaps['in']} and {swaps['out']}, the case expects "
+                                   f"{switch['in']} and {switch['out']}")
+        first, second = sorted(swaps.values())
+        load = next((cycle for cycle in loads if cycle >= decide), None)
+        plan.switch["done"].remove(second)
+        if load is not None and load < first:
+            switch["disarmed"] = load
+            plan.switch["missed"].append(load)
+            plan.ingress_map.cancel(boundary)
+            plan.egress_map.cancel(boundary)
+            continue
+        if load is not None and load < second:
+            late = "in" if swaps["in"] == second else "out"
+            swaps[late] = second = load
+        switch.update(swaps)
+        plan.switch["done"].append(second)
+        plan.ingress_map.set_swap(boundary, swaps["in"])
+        plan.egress_map.set_swap(boundary, swaps["out"])
 
 # ============================================================================
 # Case builder
@@ -379,9 +429,23 @@ class CaseBuilder:
                              f"({earliest})")
         op = Access(adapter, start, write, address, data, mask, label)
         self.plan(adapter).accesses.append(op)
-        self.free[adapter] = max(self.free[adapter], start + ACCESS_SPACING)
-        self.busy[adapter] = max(self.busy[adapter], start + ACCESS_CYCLES)
+        self.free[adapter] = max(self.free[adapter], start + self.spacing(write, address))
+        self.busy[adapter] = max(self.busy[adapter], start + self.bus_cycles(write, address))
         return op
+
+    def spacing(self, write, address):
+        return max(self.bus_cycles(write, address), ACCESS_SPACING)
+
+    def bus_cycles(self, write, address):
+        """Cycles from the setup of an access to the first setup after it."""
+        regs = self.regs
+        counter = regs["PLANE_COUNTER_BASE"] <= address < regs["CHANNEL_BASE"] \
+            or address >= regs["CHANNEL_COUNTER_BASE"]
+        if address == regs["MAP_ACCESS"] or (counter and not write):
+            return SLOW_SPACING
+        if address in (regs["SWITCH_FRAME"], regs["SWITCH_CTRL"]):
+            return ACCESS_CYCLES + 1
+        return ACCESS_CYCLES
 
     def write(self, name, value, index=None, cycle=None, adapter=0, label="",
               response="ok"):
@@ -782,7 +846,9 @@ class CaseBuilder:
             return None
         ingress_swap = self.tx_cycle(boundary - 5, adapter)
         egress_swap = self.local_cycle(boundary + 10, adapter)
-        plan.switch["swaps"].append((decide, ingress_swap, egress_swap))
+        plan.switch["swaps"].append({"decide": decide, "boundary": boundary,
+                                     "in": ingress_swap, "out": egress_swap,
+                                     "disarmed": None})
         plan.switch["armed"] = None
         plan.switch["draining"] = max(ingress_swap, egress_swap)
         plan.switch["done"].append(max(ingress_swap, egress_swap))
@@ -842,14 +908,43 @@ class CaseBuilder:
 
     def finish(self, end):
         end += -end % model.SLOT_CYCLES
+        for plan in self.epoch.adapters:
+            self.fit_reads(plan, end)
         self.epoch.end = end
         self.check_sizing()
         for plan in self.epoch.adapters:
             for op in plan.accesses:
-                if op.cycle + READ_CHOICES >= end:
+                if op.cycle + self.bus_cycles(op.write, op.address) > end:
                     raise ValueError(f"{self.name}: access at {op.cycle} too close to the "
                                      f"end {end}")
         return end
+
+    def fit_reads(self, plan, end):
+        """Moves the closing run of reads earlier when it would outlast the epoch.
+
+        A run of counter reads holds the bus for the full completion limit of
+        each read, which can take longer than the room a case leaves before
+        its end. Reads change nothing, so the back-to-back run keeps its order
+        and moves as a whole, as long as it stays clear of the access before
+        it.
+        """
+        accesses = sorted(plan.accesses, key=lambda a: a.cycle)
+        if not accesses:
+            return
+        last = accesses[-1]
+        overflow = last.cycle + self.bus_cycles(last.write, last.address) - end
+        if overflow <= 0:
+            return
+        first = len(accesses) - 1
+        while first > 0 and not accesses[first - 1].write and accesses[first - 1].cycle \
+                + self.spacing(False, accesses[first - 1].address) == accesses[first].cycle:
+            first -= 1
+        before = accesses[first - 1] if first > 0 else None
+        floor = before.cycle + self.bus_cycles(before.write, before.address) if before else 0
+        if any(a.write for a in accesses[first:]) or accesses[first].cycle - overflow < floor:
+            return
+        for op in accesses[first:]:
+            op.cycle -= overflow
 
 
 # Loop shifts of the clock recovery's rate table. The playout delay is set
@@ -921,6 +1016,67 @@ class RegisterReader:
                                  [event], cycle)
         return value
 
+    def channel_state(self, channel, cycle):
+        """ACQUIRED, LOCKED and HOLDOVER as they stand in cycle."""
+        regs = self.regs
+        locked, holdover = self.plan.adapter.dpll.status_at(channel, cycle)
+        value = regs["CH_STATUS_ACQUIRED_MASK"] if self.plan.egress.acquired[channel].at(cycle) \
+            else 0
+        value |= regs["CH_STATUS_LOCKED_MASK"] if locked else 0
+        value |= regs["CH_STATUS_HOLDOVER_MASK"] if holdover else 0
+        return value
+
+    def map_status(self, cycle):
+        """MAP_STATUS as it stands in cycle.
+
+        A swap in cycle w changes the active bank from w + 1, an arm decided in
+        a reads ARMED from a + 1, and a MAP_ACCESS write clears SHADOW_VALID
+        from the cycle after it completes.
+
+        Bank 0 of each map is the shadow after rst_n, so a map's active bank
+        reads 1 until its first swap, also while no map is active.
+        """
+        regs = self.regs
+        switches = self.plan.switch["swaps"]
+        swaps = {side: sorted(s[side] for s in switches if s["disarmed"] is None
+                              and s[side] < cycle) for side in ("in", "out")}
+        value = 0
+        if swaps["in"] or swaps["out"]:
+            value |= regs["MAP_STATUS_ACTIVE_VALID_MASK"]
+        if len(swaps["in"]) % 2 == 0:
+            value |= regs["MAP_STATUS_ACTIVE_BANK_MASK"]
+        if len(swaps["out"]) % 2 == 0:
+            value |= regs["MAP_STATUS_EGRESS_ACTIVE_BANK_MASK"]
+        for switch in switches:
+            first, second = sorted((switch["in"], switch["out"]))
+            if switch["disarmed"] is not None:
+                first = second = switch["disarmed"]
+            if switch["decide"] < cycle <= first:
+                value |= regs["MAP_STATUS_ARMED_MASK"]
+            elif first < cycle <= second:
+                value |= regs["MAP_STATUS_DRAINING_MASK"]
+
+        # SHADOW_VALID from COMMIT_VALID, cleared by shadow writes and the second swap
+        changes = []
+        for op in self.plan.accesses:
+            if not op.write or op.response != "ok":
+                continue
+            if op.address == regs["SWITCH_CTRL"] \
+                    and op.data == regs["SWITCH_CTRL_COMMIT_VALID_MASK"]:
+                changes.append((op.cycle + ACCESS_DECIDE + 1, True))
+            elif op.address == regs["MAP_ACCESS"] and op.data & regs["MAP_ACCESS_WRITE_MASK"]:
+                changes.append((op.effect, False))
+        for switch in switches:
+            if switch["disarmed"] is None:
+                changes.append((max(switch["in"], switch["out"]) + 1, False))
+        valid = False
+        for when, state in sorted(changes, key=lambda change: change[0]):
+            if when <= cycle:
+                valid = state
+        if valid:
+            value |= regs["MAP_STATUS_SHADOW_VALID_MASK"]
+        return value
+
     def int_status(self, cycle):
         regs = self.regs
         value = 0
@@ -989,11 +1145,17 @@ class RegisterReader:
             sync = self.regs["PLANE_STATUS_SYNC_MASK"] if self.in_sync(index, completion) else 0
             return sync | self.plane_status(index, completion)
         if base == "CH_STATUS":
-            return self.channel_status(index, completion)
+            return self.channel_status(index, completion) \
+                | self.channel_state(index, completion - 1)
         if base == "INT_STATUS":
             return self.int_status(completion)
         if base == "LOCK_STATUS":
-            return int(self.plan.adapter.timer.lock.at(completion - 1))
+            timer = self.plan.adapter.timer
+            return int(timer.lock.at(completion - 1)) \
+                | self.regs.field("LOCK_STATUS", "MISMATCHES",
+                                  timer.mismatches.at(completion - 1))
+        if base == "MAP_STATUS":
+            return self.map_status(completion - 1)
         if base == "CH_FREQ":
             freq = 0
             for record in self.plan.egress.dpll:
@@ -1067,7 +1229,8 @@ def _stream_lines(kind, port, cells, sizes, end):
 
     An idle record "KINDidle A PLANE CYCLE COUNT FRAME SLOT FLAGS CREDIT"
     stands for COUNT idle cells eight cycles apart from CYCLE, stamped from
-    (FRAME, SLOT) on, each with FLAGS, FS added in slot 0, and CREDIT.
+    (FRAME, SLOT) on, each with FLAGS and CREDIT. FS is added in slot 0 of an
+    rxidle run, where the element sets it, and never in a txidle run.
     """
     lines = []
     run = []

@@ -402,11 +402,16 @@ def join_traces(traces):
 
 
 class SlotMap:
-    """One direction's map: a bank in force from each switch boundary on."""
+    """One direction's map: a bank in force from each switch boundary on.
+
+    A switch whose swap cycle is known puts its bank in force for every read
+    from that cycle on, whatever the slot read, because a timer load can
+    move the read position back or bring the swap forward.
+    """
 
     def __init__(self, sizes):
         self.sizes = sizes
-        self.banks = [(None, np.full((PLANES, sizes.slots), -1, dtype=np.int64))]
+        self.banks = [(None, np.full((PLANES, sizes.slots), -1, dtype=np.int64), None)]
 
     @staticmethod
     def table(sizes, entries):
@@ -420,25 +425,37 @@ class SlotMap:
 
     def load(self, bank):
         """The first bank, in force from the start."""
-        self.banks = [(None, np.asarray(bank, dtype=np.int64))]
+        self.banks = [(None, np.asarray(bank, dtype=np.int64), None)]
 
     def switch(self, boundary, bank):
         """bank is in force from absolute slot index boundary on."""
         if self.banks[-1][0] is not None and boundary <= self.banks[-1][0]:
             raise ModelError("switch boundaries must rise")
-        self.banks.append((boundary, np.asarray(bank, dtype=np.int64)))
+        self.banks.append((boundary, np.asarray(bank, dtype=np.int64), None))
 
-    def bank_at(self, index):
+    def cancel(self, boundary):
+        """Drop the switch at boundary, which a timer load disarmed."""
+        self.banks = [entry for entry in self.banks if entry[0] != boundary]
+
+    def set_swap(self, boundary, cycle):
+        self.banks = [(b, table, cycle if b == boundary else swap)
+                      for b, table, swap in self.banks]
+
+    def bank_at(self, index, cycle=None):
         bank = self.banks[0][1]
-        for boundary, table in self.banks[1:]:
-            if index >= boundary:
+        for boundary, table, swap in self.banks[1:]:
+            timed = swap is not None and cycle is not None
+            if (timed and cycle >= swap) or (not timed and index >= boundary):
                 bank = table
         return bank
 
-    def channel(self, plane, index):
-        if self.sizes.is_control(index % self.sizes.slots):
+    def channel(self, plane, index, cycle=None):
+        """Channel of an entry read in cycle, or -1 when it is not reserved."""
+        sizes = self.sizes
+        if sizes.is_control(index % sizes.slots):
             return -1
-        return int(self.bank_at(index)[plane, index % self.sizes.slots])
+        channel = int(self.bank_at(index, cycle)[plane, index % sizes.slots])
+        return channel if channel < sizes.channels else -1
 
 
 def spread_slots(sizes, count, plane_offset=0, stride=None, taken=None):
@@ -679,13 +696,15 @@ class Calendar:
     def from_maps(cls, sizes, pairs):
         """Calendar of (source ingress map, source port, destination port) pairs."""
         calendar = cls(sizes)
-        boundaries = sorted({b for slot_map, _, _ in pairs for b, _ in slot_map.banks[1:]})
+        boundaries = sorted({entry[0] for slot_map, _, _ in pairs
+                             for entry in slot_map.banks[1:]})
         for number, boundary in enumerate([None] + boundaries):
             for plane in range(PLANES):
                 rows = {}
                 for slot_map, source, destination in pairs:
                     bank = slot_map.bank_at(boundary if boundary is not None else -(1 << 62))
-                    for slot in np.nonzero(bank[plane] >= 0)[0]:
+                    reserved = (bank[plane] >= 0) & (bank[plane] < sizes.channels)
+                    for slot in np.nonzero(reserved)[0]:
                         rows.setdefault(int(slot), {})[destination] = source
                 calendar.set(plane, rows, boundary)
         return calendar
@@ -1025,6 +1044,7 @@ LOAD_SETTLE        = 3
 HEADER_EVENT       = 2
 RX_WINDOW_LOW      = WINDOW_OFFSET
 RX_WINDOW_HIGH     = WINDOW_OFFSET + SKEW_MAX
+RX_MAP_READ        = 32
 RX_CHECK           = (48, 49)
 PLAY_READ          = 2
 PLAY_PIN           = 4
@@ -1105,6 +1125,7 @@ class AdapterTimer:
     def __init__(self):
         self.segments = [TimerSegment(0, 0)]
         self.lock = Timeline(False)
+        self.mismatches = Timeline(0)
 
     def segment(self, cycle):
         found = self.segments[0]
@@ -1134,6 +1155,7 @@ class IngressResult:
     counters: dict
     plane_counters: dict
     announces: list
+    abandoned: list = field(default_factory=list)
 
 
 @dataclass
@@ -1200,6 +1222,7 @@ class Adapter:
                 if locked:
                     locked = False
                     timer.lock.set(decide + 1, False)
+                    timer.mismatches.set(decide + 1, 0)
                 continue
             if not locked:
                 first = item.arrival + LOAD_SETTLE
@@ -1210,17 +1233,20 @@ class Adapter:
                 misses = 0
                 continue
             offset, _ = self.offset_of(item)
-            if offset == settings.rx_align:
-                misses = 0
-                continue
-            misses += 1
-            if misses >= LOCK_LOSS_HEADERS:
+            count = 0 if offset == settings.rx_align else misses + 1
+            if count >= LOCK_LOSS_HEADERS:
                 locked = False
+                count = 0
                 timer.lock.set(decide + 1, False)
                 self.interrupts.append((decide, "LOCK_LOSS"))
+            if count != misses:
+                timer.mismatches.set(decide + 1, count)
+            misses = count
+        # The count reads 0 while the lock is in HUNT
         for edge, value in settings.lock_enable.edges():
             if not value and timer.lock.at(edge):
                 timer.lock.set(edge, False)
+                timer.mismatches.set(edge, 0)
 
     # ------------------------------------------------------------------------
     # Transmit timer
@@ -1243,16 +1269,21 @@ class Adapter:
         return segments
 
     def tx_slots(self, end):
-        """(start cycle, slot index, beats) of every transmit slot whose cell is sent."""
+        """(start cycle, slot index, cut) of every transmit slot that is announced.
+
+        A slot belongs to the segment in which its map read falls, and cut is
+        the first cycle after the load that ends the segment, or end. A step
+        of the slot in cycle cut or later is abandoned, but the steps before
+        it stand.
+        """
         slots = []
         for first, offset, following in self.tx_segments(end):
             index = -(-(first - TX_MAP_READ + offset) // SLOT_CYCLES)
             while True:
                 start = SLOT_CYCLES * index - offset
-                if start >= following:
+                if start + BE_ANNOUNCE >= following:
                     break
-                length = min(self.sizes.beats, following - start)
-                slots.append((start, index, length))
+                slots.append((start, index, following))
                 index += 1
         return slots
 
@@ -1323,20 +1354,24 @@ class Adapter:
 
         cells = []
         announces = []
-        for start, index, length in self.tx_slots(end):
+        abandoned = []
+        for start, index, cut in self.tx_slots(end):
             frame, slot = position_of(sizes, index)
             form = start + TX_TAKE_CYCLE
+            length = min(sizes.beats, cut - start)
 
             # Active planes and their channels
             plan = []
             for plane in range(PLANES):
                 active = self.timer.lock.at(start + TX_ACTIVE_SAMPLE) \
                     and settings.tx_enable[plane].at(start + TX_ACTIVE_SAMPLE)
-                channel = self.ingress_map.channel(plane, index)
+                channel = self.ingress_map.channel(plane, index, start + TX_MAP_READ)
                 taking = active and channel >= 0 and settings.in_enable[channel].at(form)
                 plan.append((active, channel, taking))
             announces.append((start + BE_ANNOUNCE, frame, slot,
                               [int(p[1] >= 0) for p in plan], [int(p[0]) for p in plan]))
+            if form >= cut:
+                continue
 
             # Takes formed in T - 9 from the words at the pins up to T - 11
             accept_until(start + TX_TAKE_WORD_LIMIT)
@@ -1359,6 +1394,12 @@ class Adapter:
             accept_until(start + TX_TAKE_LOWER - ACCEPT_DELAY - 1)
             for channel in snapshot:
                 pending[channel] = 0
+
+            # A load after the take keeps it, and no cell carries its words
+            if length <= 0:
+                for plane, (owner, count, total, words) in sorted(takes.items()):
+                    abandoned.append((start, index, plane, owner, count, total, words))
+                continue
 
             for plane, (active, channel, taking) in enumerate(plan):
                 answer = self.answers.get((plane, index)) if active else None
@@ -1408,7 +1449,7 @@ class Adapter:
                 cells.append(cell)
         accept_until(end - 1)
         cells.sort(key=lambda c: (c.cycle, c.plane))
-        return IngressResult(cells, accepted, counters, plane_counters, announces)
+        return IngressResult(cells, accepted, counters, plane_counters, announces, abandoned)
 
     # ------------------------------------------------------------------------
     # Receive window and deskew
@@ -1524,14 +1565,27 @@ def behind(a, b):
     return 1 <= (b - a) % WORD_MODULUS <= WORD_MODULUS // 2
 
 
+def word_outcome(number, expected, played, depth):
+    """Counter that drops word number of an accepted cell, or None to write it."""
+    if behind(number, expected):
+        return "DUPLICATE"
+    if behind(number, played):
+        return "LATE"
+    if (number - played) % WORD_MODULUS >= depth:
+        return "OUT_OVERFLOW"
+    return None
+
+
 class ChannelPlay:
     """Reassembler and playout state of one channel.
 
-    Counts are kept as plain integers. The due backlog is the integer part of
-    P_c less the played count less bias, where bias holds the backlog at 0
-    from an acquisition or an enable until the next NCO load. entries holds
-    the playout buffer region as the RAM does, one entry per word number
-    modulo the region size, with its generation and number modulo 2^16.
+    E is kept modulo 2^16 and the played count as a plain integer, and word
+    numbers are compared modulo 2^16 in half range. The due backlog is the
+    integer part of P_c less the played count less bias, where bias holds the
+    backlog at 0 from an acquisition or an enable until the next NCO load.
+    entries holds the playout buffer region as the RAM does, one entry per
+    word number modulo the region size, with its generation and number modulo
+    2^16.
     """
 
     def __init__(self):
@@ -1546,6 +1600,7 @@ class ChannelPlay:
         self.version = 0
         self.last_pick = None
         self.acquired_at = None
+        self.acquired_line = Timeline(False)
 
     def phase_at(self, cycle):
         phase, freq, since = self.nco
@@ -1582,10 +1637,11 @@ class EgressResult:
     alarms: list
     events: list
     unwritten: int = 0
+    acquired: list = None
 
 
 class Egress:
-    PRE = ("load", "enable", "timer", "reacquire")
+    PRE = ("load", "enable", "disabled", "timer", "reacquire")
 
     def __init__(self, adapter, end):
         self.adapter = adapter
@@ -1658,7 +1714,7 @@ class Egress:
         self.words = [w for w in self.words if w.cycle < self.end]
         return EgressResult(self.words, self.records, self.counters,
                             self.adapter.plane_counts, self.adapter.alarms, self.log,
-                            self.unwritten)
+                            self.unwritten, [c.acquired_line for c in self.channels])
 
     def dpll_events_until(self, cycle):
         """Turn the clock recovery's new events into requests and alarms."""
@@ -1680,7 +1736,7 @@ class Egress:
         if self.channels[channel].acquired_at == cycle - 1:
             self.log.append((cycle - 1, channel, "reacquire ignored"))
             return
-        self.lose(channel)
+        self.lose(channel, cycle)
 
     def on_poll(self, cycle, payload):
         """Holdover checks of a channel that has gone without samples."""
@@ -1700,11 +1756,13 @@ class Egress:
         distance = (target - local) % self.sizes.ts_modulus
         self.push(sample + max(distance - 2, 1), "poll", (channel, sample))
 
-    def lose(self, channel):
+    def lose(self, channel, cycle):
+        """Loss at the end of cycle - 1, seen from cycle."""
         state = self.channels[channel]
         if state.acquired:
             state.acquired = False
             state.generation += 1
+            state.acquired_line.set(cycle, False)
 
     def on_enable(self, cycle, payload):
         channel, value = payload
@@ -1715,13 +1773,18 @@ class Egress:
         if value:
             state.hold(cycle)
         else:
-            self.lose(channel)
+            # The pick stops now, but the loss lands at the end of the cycle, so
+            # the lane read of this cycle still compares with the old generation
+            self.push(cycle + 1, "disabled", channel)
         self.reschedule(channel, cycle)
         self.log.append((cycle, channel, "OUT_EN set" if value else "OUT_EN clear"))
 
+    def on_disabled(self, cycle, channel):
+        self.lose(channel, cycle)
+
     def on_timer(self, cycle, number):
         for channel in range(self.sizes.channels):
-            self.lose(channel)
+            self.lose(channel, cycle)
         self.log.append((cycle, -1, "timer load"))
 
     # ------------------------------------------------------------------------
@@ -1733,7 +1796,8 @@ class Egress:
         sizes = self.sizes
         settings = self.settings
         counters = self.counters
-        channel = self.adapter.egress_map.channel(plane, index - XBAR_DELAY_SLOTS)
+        channel = self.adapter.egress_map.channel(plane, index - XBAR_DELAY_SLOTS,
+                                                  cycle - RX_CHECK[plane] + RX_MAP_READ)
         if channel < 0:
             self.adapter.plane_counts[plane]["UNRESERVED"] += 1
             self.record.add("UNRESERVED", plane, cycle)
@@ -1768,6 +1832,7 @@ class Egress:
             played = state.played + half_range(first - state.played, WORD_MODULUS)
             state.acquired = True
             state.acquired_at = cycle
+            state.acquired_line.set(cycle + 1, True)
             state.played = played
             state.expected = played
             state.generation += 1
@@ -1777,28 +1842,23 @@ class Egress:
             self.log.append((cycle, channel, "acquire"))
             self.reschedule(channel, cycle + 1)
         depth = settings.channels[channel].out_depth
-        sent = state.expected + half_range(adaptation.sent - state.expected, WORD_MODULUS)
+        expected = state.expected % WORD_MODULUS
+        played %= WORD_MODULUS
         for offset, source in enumerate(words):
-            number = sent - adaptation.count + offset
-            if number < state.expected:
-                counters["DUPLICATE"][channel] += 1
-                self.record.add("DUPLICATE", channel, cycle)
-            elif number < played:
-                counters["LATE"][channel] += 1
-                self.record.add("LATE", channel, cycle)
-                self.log.append((cycle, channel, "LATE"))
-            elif number - played >= depth:
-                counters["OUT_OVERFLOW"][channel] += 1
-                self.record.add("OUT_OVERFLOW", channel, cycle)
-                self.log.append((cycle, channel, "OUT_OVERFLOW"))
+            number = (adaptation.sent - adaptation.count + offset) % WORD_MODULUS
+            outcome = word_outcome(number, expected, played, depth)
+            if outcome:
+                counters[outcome][channel] += 1
+                self.record.add(outcome, channel, cycle)
+                if outcome != "DUPLICATE":
+                    self.log.append((cycle, channel, outcome))
             elif self.swept_later(channel, number, cycle + 1):
                 state.entries.pop(number % depth, None)
                 self.unwritten_sweep += 1
             else:
-                state.entries[number % depth] = (state.generation % 4, number % WORD_MODULUS,
-                                                 source)
-        if sent > state.expected:
-            state.expected = sent
+                state.entries[number % depth] = (state.generation % 4, number, source)
+        if behind(expected, adaptation.sent):
+            state.expected = adaptation.sent
         if adaptation.valid:
             self.push(cycle + 1, "sample", (channel, adaptation, acquire))
 
@@ -1994,11 +2054,12 @@ LOOP_SHIFTS = {"ODU0": (6, 23), "ODU1": (7, 24), "ODUflex": (8, 25), "ODU2": (9,
                "ODU2e": (9, 26), "ODU3": (11, 28)}
 
 
-def loopback(sizes, channels, frames, seed=1, every_cycle=False, steps=None):
+def loopback(sizes, channels, frames, seed=1, every_cycle=False, steps=None, out_clear=None):
     """channels: list of (rate, ppm, {plane: slots}). Returns a Loopback.
 
     steps maps a channel to its (frame, ppm) offset steps, frames counted
-    from the first client word.
+    from the first client word, and out_clear maps a channel to the cycle
+    from which its OUT_EN is clear.
     """
     rng = np.random.default_rng(seed)
     settings = AdapterSettings(sizes)
@@ -2039,6 +2100,8 @@ def loopback(sizes, channels, frames, seed=1, every_cycle=False, steps=None):
             rows[side] += 1 << size
         settings.in_enable[channel].set(0, True)
         settings.out_enable[channel].set(0, True)
+        if out_clear and channel in out_clear:
+            settings.out_enable[channel].set(out_clear[channel], False)
     settings.check_regions()
     bank = SlotMap.table(sizes, entries)
     ingress_map = SlotMap(sizes)
@@ -2149,6 +2212,177 @@ def frequency_ppm(run, channel, first, last, ppm=None):
     return (total / (last - first) / true - 1) * 1e6
 
 
+def selftest_out_enable(log):
+    """OUT_EN cleared in the lane read cycle of a pick, and one cycle earlier."""
+    sizes = SIZES["proof"]
+    channels = [("ODU1", 0, {0: 5})]
+    frames = 40
+    base = loopback(sizes, channels, frames)
+    middle = (base.start + base.end) // 2
+    word = next(w for w in base.egress.words if w.source is not None and w.cycle >= middle)
+    pick = word.cycle - PLAY_PIN
+    before = [w for w in base.egress.words if w.cycle <= word.cycle - 1]
+    for lead, played in ((PLAY_READ, True), (PLAY_READ - 1, False)):
+        clear = pick + lead
+        run = loopback(sizes, channels, frames, out_clear={0: clear})
+        words = [w for w in run.egress.words if w.channel == 0]
+        same = [w for w in words if w.cycle == word.cycle]
+        left = bool(same) and same[0].number == word.number \
+            and (same[0].source == word.source if played else same[0].fill != "")
+        outcome = "plays from the buffer" if played else "leaves as fill"
+        log(f"OUT_EN clear from pick y + {lead}: the picked word {outcome}", left)
+        log(f"OUT_EN clear from pick y + {lead}: earlier words unchanged and no pick from "
+            f"y + {lead} on", [w for w in words if w.cycle < word.cycle] == before
+            and all(w.cycle < clear + PLAY_PIN for w in words))
+
+
+def check_one_cell(expected, played, sent, count):
+    """Drop counts, words written and E after one cell of channel 0 is checked.
+
+    The channel is acquired with E and the played count as given, and the
+    cell carries TS_VALID clear so that it cannot acquire.
+    """
+    sizes = SIZES["full"]
+    tag = 0x5A5A5A
+    settings = AdapterSettings(sizes)
+    settings.out_enable[0].set(0, True)
+    settings.channels[0].expect_tag = tag
+    egress_map = SlotMap(sizes)
+    egress_map.load(SlotMap.table(sizes, {(0, 1): 0}))
+    adapter = Adapter(settings, SlotMap(sizes), egress_map)
+    adapter.plane_counts = {plane: dict.fromkeys(PLANE_COUNTERS, 0) for plane in range(PLANES)}
+    egress = Egress(adapter, 1 << 20)
+    state = egress.channels[0]
+    state.enabled = state.acquired = True
+    state.expected, state.played = expected, played
+    index = 1 + XBAR_DELAY_SLOTS
+    words = tuple((0, (sent - count + k) % WORD_MODULUS) for k in range(count))
+    cell = FabricCell(plane=0, cycle=0, index=index, header=Header(type=TYPE_TDM, tag=tag),
+                      payload=Adaptation(count, sent, 0, 0, valid=False).to_bytes(),
+                      words=words)
+    egress.on_check(1000, (0, index, cell))
+    drops = tuple(int(egress.counters[name][0]) for name in ("DUPLICATE", "LATE",
+                                                               "OUT_OVERFLOW"))
+    return drops, len(state.entries), state.expected % WORD_MODULUS
+
+
+def selftest_word_numbers(log):
+    """Word comparisons modulo 2^16, with a region of eight words."""
+    half = WORD_MODULUS // 2
+    log("words across the wrap: one duplicate, five written, one beyond the region",
+        check_one_cell(65533, 65530, 3, 7) == ((1, 0, 1), 5, 3))
+    log("a word exactly 2^15 behind E is a duplicate",
+        check_one_cell(40000, 40000, 40001 - half, 1) == ((1, 0, 0), 0, 40000))
+    log("a word 2^15 + 1 behind E is beyond the region, and W 2^15 from E is ahead",
+        check_one_cell(40000, 40000, 40000 - half, 1) == ((0, 0, 1), 0, 40000 - half))
+    log("a word past E with the played count 40,000 ahead is beyond the region, not late",
+        check_one_cell(100, 40100, 102, 1) == ((0, 0, 1), 0, 102))
+
+
+def selftest_abandoned(log):
+    """A local timer load in cycle T - 5 of transmit slot 20, every data slot taking.
+
+    The load moves neither timer, so slot 25 is the first slot of the new
+    segment. Channel 0 is reserved on both planes of every data slot and gets
+    a client word in every cycle.
+    """
+    sizes = SIZES["proof"]
+    settings = AdapterSettings(sizes)
+    for plane in range(PLANES):
+        settings.tx_enable[plane].set(0, True)
+    settings.in_enable[0].set(0, True)
+    ingress_map = SlotMap(sizes)
+    ingress_map.load(SlotMap.table(sizes, {(plane, slot): 0 for plane in range(PLANES)
+                                           for slot in sizes.data_slots()}))
+    adapter = Adapter(settings, ingress_map, SlotMap(sizes))
+    adapter.timer.lock.set(0, True)
+    load = SLOT_CYCLES * 20 - 5
+    adapter.timer.segments.append(TimerSegment(load + 1, 0))
+    end = 400
+    trace = full_bus([0], 0, end)
+    result = adapter.transmit(trace, end)
+
+    announced = {cycle for cycle, *_ in result.announces}
+    expected = {SLOT_CYCLES * slot + BE_ANNOUNCE for slot in range(20, 24)}
+    log("a load after T - 32 keeps the announce of the slots in flight",
+        expected <= announced and SLOT_CYCLES * 24 + BE_ANNOUNCE not in announced)
+    cells = {(cell.index, cell.plane): cell for cell in result.cells}
+    log("no cell of the abandoned slots, the cell before the load whole",
+        not any(index in range(20, 25) for index, _ in cells)
+        and cells[(19, 1)].length == sizes.beats and (25, 0) in cells)
+
+    # Two words taken in slot 20 and never sent
+    before = cells[(19, 1)].adaptation()[0]
+    after = cells[(25, 0)].adaptation()[0]
+    order = list(trace.indices[result.accepted])
+    skipped = order.index(cells[(25, 0)].words[0][1]) - order.index(cells[(19, 1)].words[0][1])
+    log("a load after T - 9 keeps the take: W and the words of the next cell pass over it",
+        after.sent == before.sent + 3 and after.count == 1 and skipped == 3)
+
+
+def _switch_run(generator, load_in_swap):
+    """MAP_STATUS reads around the first switch of a proof-size adapter.
+
+    With load_in_swap both planes' TX_EN are cleared and TX_OFFSET is written
+    again so that the transmit timer loads in the ingress map's swap cycle.
+    Returns the switch state, the switch, its ingress swap cycle as armed and
+    the read values by name.
+    """
+    builder = generator.CaseBuilder("selftest", "proof", 1, generator.Registers())
+    regs = builder.regs
+    builder.new_epoch()
+    builder.channel(0, "ODU1", 0, slots={0: [1, 4, 9, 13]})
+    builder.assign_regions()
+    builder.program(arm=False)
+    reads = {"idle": builder.read("MAP_STATUS")}
+    if load_in_swap:
+        for plane in range(PLANES):
+            builder.write("PLANE_CTRL", regs["PLANE_CTRL_RX_EN_MASK"], index=plane)
+    builder.arm()
+    switch = builder.plan().switch["swaps"][-1]
+    if load_in_swap:
+        builder.write("TX_OFFSET", builder.settings().tx_offset_target & 0x3FF,
+                      cycle=switch["in"] - generator.ACCESS_CYCLES)
+    else:
+        reads["draining"] = builder.read("MAP_STATUS", cycle=switch["in"] + 4)
+    reads["after"] = builder.read("MAP_STATUS", cycle=switch["out"] + 4)
+    swap = switch["in"]
+    builder.finish(switch["out"] + 200)
+    builder.epoch.run()
+    reader = generator.RegisterReader(builder, builder.plan())
+    for op in reads.values():
+        reader.fill(op)
+    values = {name: op.values[1] for name, op in reads.items()}
+    return builder.plan().switch, switch, swap, values
+
+
+def selftest_switch_rules(log):
+    """Active banks before a map is active, and a load in the first swap cycle."""
+    import eo_fa_gen_cases as generator
+    regs = generator.Registers()
+    valid = regs["MAP_STATUS_ACTIVE_VALID_MASK"]
+    banks = regs["MAP_STATUS_ACTIVE_BANK_MASK"] | regs["MAP_STATUS_EGRESS_ACTIVE_BANK_MASK"]
+    draining = regs["MAP_STATUS_DRAINING_MASK"] | regs["MAP_STATUS_EGRESS_ACTIVE_BANK_MASK"] \
+        | regs["MAP_STATUS_SHADOW_VALID_MASK"]
+    try:
+        _, _, _, values = _switch_run(generator, False)
+        log("MAP_STATUS reads both active banks 1 while no map is active",
+            values["idle"] == banks)
+        log("the egress map reads bank 1 until its first swap, while the ingress map drains",
+            values["draining"] == valid | draining and values["after"] == valid)
+    except generator.model.ModelError as error:
+        log(f"MAP_STATUS before and during the first switch ({error})", False)
+    try:
+        state, switch, load, values = _switch_run(generator, True)
+        log("a load in the first swap cycle swaps the other map in that cycle",
+            switch["in"] == switch["out"] == load and switch["disarmed"] is None
+            and values["after"] == valid)
+        log("a load in the first swap cycle sets SWITCH_DONE there and not SWITCH_MISSED",
+            state["done"] == [load] and not state["missed"])
+    except generator.model.ModelError as error:
+        log(f"a load in the first swap cycle ({error})", False)
+
+
 def selftest():
     results = []
 
@@ -2156,6 +2390,15 @@ def selftest():
         results.append((name, bool(passed)))
 
     selftest_packing(log)
+    selftest_out_enable(log)
+    selftest_word_numbers(log)
+    selftest_abandoned(log)
+    selftest_switch_rules(log)
+    sizes = SIZES["proof"]
+    entries = SlotMap(sizes)
+    entries.load(SlotMap.table(sizes, {(0, 3): sizes.channels - 1, (1, 3): sizes.channels}))
+    log("a map entry with a channel at or above CHANNELS reads as unreserved",
+        entries.channel(0, 3) == sizes.channels - 1 and entries.channel(1, 3) == -1)
 
     # Loopback at both sizes, one channel on both planes
     cases = (
