@@ -2,14 +2,17 @@
 # formal.mk : fabric adapter proofs at proof size
 # ----------------------------------------------------------------------------
 
+SHELL           := /bin/bash
 BUILD           ?= build
 FA_FORMAL_DIR   := dv/adapter/formal
 FA_FORMAL_BUILD := $(BUILD)/fa_formal
 FA_FORMAL_JOBS  ?= 2
 
 # Proofs as name:file:task, longest first
-FA_FORMAL_PROOFS := egress:egress:prove egress_near:egress:near egress_reach:egress:cover \
-                    ingress:ingress:prove maps:maps:prove maps_reach:maps:cover
+FA_FORMAL_PROOFS := egress_near:egress:near egress_reach:egress:cover egress:egress:prove \
+                    buffer:ingress:buffer csr:csr: maps:maps:prove segmenter:ingress:segmenter \
+                    maps_reach:maps:cover buffer_reach:ingress:buffer_cover \
+                    segmenter_reach:ingress:segmenter_cover
 
 .PHONY: fa-formal
 
@@ -28,7 +31,7 @@ fa-formal:
 	    rm -f $(FA_FORMAL_BUILD)/$$name.rc $(FA_FORMAL_BUILD)/$$name.time; \
 	    while [ $$(jobs -rp | wc -l) -ge $(FA_FORMAL_JOBS) ]; do sleep 1; done; \
 	    ( start=$$(date +%s); \
-	      TMPDIR=/tmp sby -f -d $(FA_FORMAL_BUILD)/$$name $(FA_FORMAL_DIR)/$$file.sby $$task \
+	      TMPDIR=/tmp sby -f -d $(FA_FORMAL_BUILD)/$$name $(FA_FORMAL_DIR)/$$file.sby $${task:+$$task} \
 	          > $(FA_FORMAL_BUILD)/$$name.log 2>&1; \
 	      echo $$? > $(FA_FORMAL_BUILD)/$$name.rc; \
 	      echo $$(( $$(date +%s) - start )) > $(FA_FORMAL_BUILD)/$$name.time ) & \
