@@ -126,6 +126,7 @@ include dv/adapter/tb/dpll/dpll.mk
 include dv/adapter/mutants/mutants.mk
 include dv/adapter/adapter.mk
 include syn/adapter/synth.mk
+include dv/adapter/formal/formal.mk
 
 test: model-test engine-test sched-test ram-test tb-test fa-model-test fa-unit-test fa-dpll-test \
       fa-test

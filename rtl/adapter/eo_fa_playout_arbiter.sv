@@ -95,7 +95,7 @@ module eo_fa_playout_arbiter #(
     assign source          = load_hit ? from_load : from_tick;
     assign source_less     = source - 1'b1;
     assign source_due      = !source[WORD_NUM_W-1] && source != '0;
-    assign source_less_due = !source[WORD_NUM_W-1] && source[WORD_NUM_W-2:1] != '0;
+    assign source_less_due = !source_less[WORD_NUM_W-1] && source_less != '0;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

@@ -509,10 +509,15 @@ finding or a limit of the verification.
   element's APB sequence, rather than sharing a module with them. The
   adapter's unit testbench harnesses also repeat the top's unit
   instantiations. These are to be folded into shared pieces.
-- The adapter has no layout yet (`make pnr` at a reduced size), its RTL
-  coverage is not measured, and its proofs at proof size (a map bank never
-  changes inside a frame, the egress plays words in order, every accepted
-  client word leaves in exactly one cell) are not in this repository yet. Its synthesis was run unit by unit and once
+- The adapter has no layout yet (`make pnr` at a reduced size) and its RTL
+  coverage is not measured. Its proofs (`make fa-formal`, 10 passed, 0
+  failed after the arbiter fix below) run outside `make ci`: the map proof
+  and the segmenter side are unbounded, the egress proof is bounded at depth
+  29 and the ingress buffer side at depth 20.
+- The egress proof found that the playout arbiter cleared a channel's due
+  flag when a pick met a backlog of exactly 2^15, so the channel waited
+  about 2^15 ticks. Fixed; `make fa-unit-test` and four adapter cases were
+  rerun after the fix, the full `make fa-test` was not. Its synthesis was run unit by unit and once
   for the whole top, before the playout's read address was registered.
 - The adapter's playout sweep after `rst_n` (FS-3 in
   `doc/adapter/design_review.rst`) is reached by the egress unit testbench
